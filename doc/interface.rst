@@ -195,7 +195,7 @@ The pipeline carries one op per unheld cycle. Only packets produce verdicts.
      - none
 
 A descriptor whose index is not below ``METER_LIMIT`` while ``ENABLE`` is set
-also adds one to ``ERROR_COUNT``. With ``ENABLE`` clear no index is checked.
+also adds one to ``ERROR_COUNT``, in the cycle it is taken. With ``ENABLE`` clear no index is checked.
 
 Arithmetic
 ----------
