@@ -123,6 +123,11 @@ the edge where it leaves R9. For d from 1 to 9 the read misses the write, and
 at d = 9 they share an edge and the read returns the old word. The window for
 counters is 1 to 4 by the same count.
 
+The profile memory has one port. A commit op writes it in its own slot, so no
+profile read meets a write, and the checker flags one if it happens. No op
+reads or writes any memory while init runs, because metering is off and the
+slot grants are stopped.
+
 Forwarding
 ----------
 

@@ -1,0 +1,183 @@
+// Single-port RAM: flops up to 4,096 bits, fakeram7_2048x39 banks above.
+module jt_ram_1rw #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 39
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic hold,
+
+    // ACCESS
+    // A write takes the port whatever the hold, and a read in the same cycle
+    // is lost. The caller qualifies op writes with the hold.
+    input  logic                     read_enable,   // taken in unheld cycles only
+    input  logic                     write_enable,
+    input  logic [$clog2(DEPTH)-1:0] address,
+    input  logic [        WIDTH-1:0] write_data,
+    output logic [        WIDTH-1:0] read_data      // three unheld edges after the read
+);
+
+  localparam int FLOP_LIMIT = 4096;
+
+  logic read_fire;
+  logic read_valid_r1;
+  logic read_valid_r2;
+
+  assign read_fire = read_enable && !hold && !write_enable;
+
+  // READ VALID PIPELINE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_r1 <= 1'b0;
+      read_valid_r2 <= 1'b0;
+    end else if (!hold) begin
+      read_valid_r1 <= read_fire;
+      read_valid_r2 <= read_valid_r1;
+    end
+  end
+
+  if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+    logic [WIDTH-1:0] memory       [DEPTH];
+    logic [WIDTH-1:0] read_data_r1;
+    logic [WIDTH-1:0] read_data_r2;
+
+    // ARRAY
+    always_ff @(posedge clk) begin
+      if (write_enable) begin
+        memory[address] <= write_data;
+      end
+    end
+
+    // READ PIPELINE
+    always_ff @(posedge clk) begin
+      if (read_fire) begin
+        read_data_r1 <= memory[address];
+      end
+      if (!hold && read_valid_r1) begin
+        read_data_r2 <= read_data_r1;
+      end
+      if (!hold && read_valid_r2) begin
+        read_data <= read_data_r2;
+      end
+    end
+
+  end else begin : g_macros
+    localparam int MACRO_DEPTH = 2048;
+    localparam int MACRO_WIDTH = 39;
+    localparam int ROW_W = $clog2(MACRO_DEPTH);
+    localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int BANK_BITS = $clog2(BANKS);
+    localparam int LINE_W = COLUMNS * MACRO_WIDTH;
+
+    logic [ROW_W-1:0] row;
+    logic [LINE_W-1:0] write_line;
+    logic [BANKS-1:0] bank_select;
+    logic [LINE_W-1:0] bank_line[BANKS];
+
+    assign row        = ROW_W'(address);
+    assign write_line = LINE_W'(write_data);
+
+    // MACRO ARRAY
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        fakeram7_2048x39 u_macro (
+            .clk    (clk),
+            .ce_in  (bank_select[bank]),
+            .we_in  (write_enable),
+            .addr_in(row),
+            .wd_in  (write_line[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (bank_line[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+
+    if (BANK_BITS == 0) begin : g_one_bank
+      logic [WIDTH-1:0] line_r2;
+
+      assign bank_select = read_fire || write_enable;
+
+      // READ PIPELINE
+      always_ff @(posedge clk) begin
+        if (!hold && read_valid_r1) begin
+          line_r2 <= WIDTH'(bank_line[0]);
+        end
+        if (!hold && read_valid_r2) begin
+          read_data <= line_r2;
+        end
+      end
+
+    end else begin : g_banks
+      localparam int FIRST_BITS = (BANK_BITS + 1) / 2;
+      localparam int SECOND_BITS = BANK_BITS - FIRST_BITS;
+      localparam int GROUP_SIZE = 1 << FIRST_BITS;
+      localparam int GROUPS = 1 << SECOND_BITS;
+
+      logic [BANK_BITS-1:0] bank_index;
+      logic [BANK_BITS-1:0] read_bank_r1;
+      logic [    WIDTH-1:0] group_line    [GROUPS];
+      logic [    WIDTH-1:0] group_line_r2 [GROUPS];
+      logic [    WIDTH-1:0] selected_line;
+
+      // BANK DECODE
+      assign bank_index = address[ROW_W+:BANK_BITS];
+
+      for (genvar bank = 0; bank < BANKS; bank++) begin : g_decode
+        assign bank_select[bank] = (read_fire || write_enable) && (bank_index == BANK_BITS'(bank));
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_bank_r1 <= '0;
+        end else if (read_fire) begin
+          read_bank_r1 <= bank_index;
+        end
+      end
+
+      // FIRST MUX LEVEL
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        logic [LINE_W-1:0] member_line[GROUP_SIZE];
+
+        for (genvar member = 0; member < GROUP_SIZE; member++) begin : g_member
+          if (group * GROUP_SIZE + member < BANKS) begin : g_used
+            assign member_line[member] = bank_line[group*GROUP_SIZE+member];
+          end else begin : g_pad
+            assign member_line[member] = '0;
+          end
+        end
+
+        assign group_line[group] = WIDTH'(member_line[read_bank_r1[FIRST_BITS-1:0]]);
+      end
+
+      // SECOND MUX LEVEL
+      if (SECOND_BITS > 0) begin : g_second
+        logic [SECOND_BITS-1:0] read_group_r2;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            read_group_r2 <= '0;
+          end else if (!hold && read_valid_r1) begin
+            read_group_r2 <= read_bank_r1[BANK_BITS-1:FIRST_BITS];
+          end
+        end
+
+        assign selected_line = group_line_r2[read_group_r2];
+      end else begin : g_first_only
+        assign selected_line = group_line_r2[0];
+      end
+
+      // READ PIPELINE
+      // A write leaves the macro output alone, so an init or commit write
+      // between the read and the first level does not disturb the word.
+      always_ff @(posedge clk) begin
+        if (!hold && read_valid_r1) begin
+          group_line_r2 <= group_line;
+        end
+        if (!hold && read_valid_r2) begin
+          read_data <= selected_line;
+        end
+      end
+    end
+  end
+
+endmodule
