@@ -141,8 +141,8 @@ Time base
 The time base is a T-bit counter. It is zero while ``rst_n`` is low and
 advances by one at every rising edge of ``clk`` after reset is released,
 whether or not the hold is high, wrapping at 2^T. A value written to the
-``TIME`` register is held in the cycle after the write takes effect and then
-advances as before.
+``TIME`` register is the time base in the cycle the write's response is raised,
+and it advances by one every clock from there.
 
 Every op taken into the pipeline gets a timestamp, the value of the time base
 in the cycle the op is taken. A descriptor's timestamp is therefore the time
@@ -495,6 +495,8 @@ Access rules
 Every access gets a response. OKAY means the access took effect; SLVERR means
 it had no effect at all.
 
+- Offsets are decoded on all 12 address bits, so an address that is not a
+  multiple of 4 is unmapped.
 - A read of an unmapped offset returns zero with SLVERR. A write to an unmapped
   offset or to a read-only register (``ID``, ``BUILD``, ``COMMAND_TIME``, the
   snapshot and counter registers) is refused with SLVERR.
@@ -506,9 +508,10 @@ it had no effect at all.
 - A write to ``TIME`` while ``ENABLE`` is set, or of a value of 2^T or more, is
   refused with SLVERR.
 - A write to ``METER_LIMIT`` above N, or to ``SWEEP_INTERVAL`` of zero or
-  above I max, is refused with SLVERR.
+  above I max, is refused with SLVERR. The whole 32-bit value is compared.
 - A write to ``STATUS`` clears ``LATE`` where bit 2 is one and is otherwise
-  ignored.
+  ignored. A late refresh seen in the cycle the clear takes effect leaves
+  ``LATE`` set.
 - A write to ``ERROR_COUNT`` sets it to zero, whatever the data. An
   out-of-range descriptor counted in the cycle the clear takes effect is
   counted after the clear.
@@ -559,7 +562,10 @@ field is ignored) and an unknown opcode.
 
 ``CMD_BUSY`` is set when the command write is accepted and clears when its
 results are in the readback registers. ``COMMAND_TIME`` then holds the
-timestamp of the command's last op. A command other than init waits for at
+timestamp of the command's last op. The init command sets both ``CMD_BUSY``
+and ``INIT_BUSY``, both clear when the pass ends, and ``COMMAND_TIME`` then
+holds the time base of the cycle the pass started. ``COMMAND`` reads back the
+meter and opcode as written, also for init. A command other than init waits for at
 most two idle slots per op it needs.
 
 Commit
