@@ -160,7 +160,8 @@ plus c plus the coupled credit, x plus the excess test term and x plus c plus
 the coupled test term. The new buckets and the color are then selected from the
 sign bits. srTCM is run as RFC 4115 with a zero excess credit and coupling on.
 A commit op puts its clamp values in place of the cost terms, so the clamp to
-the new caps uses the same sums.
+the new caps uses the same sums. With init the commit debits nothing and its full values are
+the new caps, so every test sum is non-negative and selects them.
 
 Slot ops and commands
 ---------------------

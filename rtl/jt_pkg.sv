@@ -137,22 +137,22 @@ package jt_pkg;
   // ACCRUAL TO DECISION (R8)
   // The loop terms are every sum that does not involve the base buckets.
   typedef struct packed {
-    logic signed [BUCKET_W+3:0] cap_margin;          // credit C - cap C
-    logic signed [BUCKET_W+3:0] committed_credit;    // credit C
-    logic signed [BUCKET_W+3:0] committed_test;      // credit C - cost (commit: - clamp C)
-    logic signed [BUCKET_W+3:0] excess_cap_margin;   // credit E - cap E
+    logic signed [BUCKET_W+3:0] cap_margin;  // credit C - cap C
+    logic signed [BUCKET_W+3:0] committed_credit;  // credit C
+    logic signed [BUCKET_W+3:0] committed_test;      // credit C - cost (commit: - clamp C, zero with init)
+    logic signed [BUCKET_W+3:0] excess_cap_margin;  // credit E - cap E
     logic signed [BUCKET_W+3:0] coupled_cap_margin;  // credit E + credit C - cap C - cap E
-    logic signed [BUCKET_W+3:0] excess_credit;       // credit E
-    logic signed [BUCKET_W+3:0] coupled_credit;      // credit E + credit C - cap C
-    logic signed [BUCKET_W+3:0] excess_test;         // credit E - cost (commit: - clamp E)
-    logic signed [BUCKET_W+3:0] coupled_test;        // credit E + credit C - cap C - cost
-    logic [BUCKET_W-1:0]        committed_cap;
-    logic [BUCKET_W-1:0]        excess_cap;
-    logic [BUCKET_W-1:0]        committed_full;      // cap C - cost (commit: clamp C)
-    logic [BUCKET_W-1:0]        excess_full;         // cap E - cost (commit: clamp E)
-    logic                       committed_cap_fits;  // cap C >= cost
-    logic                       excess_cap_fits;     // cap E >= cost
-    logic                       couple;              // overflow of C feeds E
+    logic signed [BUCKET_W+3:0] excess_credit;  // credit E
+    logic signed [BUCKET_W+3:0] coupled_credit;  // credit E + credit C - cap C
+    logic signed [BUCKET_W+3:0] excess_test;  // credit E - cost (commit: - clamp E, zero with init)
+    logic signed [BUCKET_W+3:0] coupled_test;  // credit E + credit C - cap C - cost
+    logic [BUCKET_W-1:0] committed_cap;
+    logic [BUCKET_W-1:0] excess_cap;
+    logic [BUCKET_W-1:0]        committed_full;      // cap C - cost (commit: clamp C, or the new cap with init)
+    logic [BUCKET_W-1:0] excess_full;  // cap E - cost (commit: clamp E, or the new cap with init)
+    logic committed_cap_fits;  // cap C >= cost
+    logic excess_cap_fits;  // cap E >= cost
+    logic couple;  // overflow of C feeds E
   } loop_terms_t;
 
   // Decision result (R9), also the state write-back and the history entry
