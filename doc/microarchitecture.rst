@@ -146,7 +146,9 @@ In stage 1 it compares R0's meter against them and keeps the nearest match.
 
 ``jt_cnt`` forwards counter rows the same way. In stage 14 (op in R13) the
 older op at distance j from 1 to 4 is in R(13+j), that is the write register
-R14 or one of three history registers behind it.
+R14 or one of three history registers behind it. The meters are compared in
+stage 13 against the entries as they will stand in stage 14, so the base
+select in stage 14 runs from flops.
 
 Same-meter loop
 ---------------
@@ -181,7 +183,9 @@ slot. The commit op writes ``csr_new_profile`` to the profile memory in stage
 ``csr_new_profile`` for its clamp. Both stay stable until the commit op leaves
 R9. Snapshot and commit results are taken from ``dec_csr_result_r9`` and
 ``dec_csr_profile_r9``, counter rows from ``cnt_csr_row`` when
-``cnt_csr_valid`` is high.
+``cnt_csr_valid`` is high. ``cnt_csr_valid`` is high in exactly one unheld
+cycle per count op, the first with the op in R14, so ``jt_csr`` takes it
+without looking at the hold.
 
 Init
 ----
