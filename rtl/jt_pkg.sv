@@ -15,7 +15,6 @@ package jt_pkg;
   // RATE, BURST AND BUCKET
   localparam int MANT_W = 18;
   localparam int EXP_W = 5;
-  localparam int RATE_W = MANT_W + EXP_W;
   localparam int BURST_W = 24;
   localparam int FRAC_W = 36;
   localparam int BUCKET_W = BURST_W + FRAC_W;
