@@ -55,7 +55,7 @@ synthesize -goal speed
 write_netlist $out/$top.v
 report_estimate -path_count 4 > $out/estimate.rpt
 report_checks -as_given -path_count 20 > $out/timing.rpt
-report_checks -as_given -path_count 500 -format end > $out/endpoints.rpt
+report_checks -as_given -path_count 1000000 -format end > $out/endpoints.rpt
 report_tns -as_given > $out/tns.rpt
 report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
@@ -92,6 +92,18 @@ foreach line [split [read $channel] "\n"] {
 close $channel
 set netlist_slack [format %.1f [worst_slack -max -as_given]]
 
+# Worst endpoint slack of each unit instance
+set unit_slack [dict create]
+set channel [open $out/endpoints.rpt]
+foreach line [split [read $channel] "\n"] {
+  if {[regexp {^Endpoint ([^ .]+)[. ].*, slack (-?[0-9.]+)} $line -> unit slack]} {
+    if {![dict exists $unit_slack $unit] || $slack < [dict get $unit_slack $unit]} {
+      dict set unit_slack $unit $slack
+    }
+  }
+}
+close $channel
+
 set channel [open $out/summary.txt w]
 puts $channel "setup slack by the layout estimate at the period reached: $estimate ps"
 puts $channel "setup slack of the netlist at 3000 ps: $netlist_slack ps"
@@ -99,6 +111,10 @@ puts $channel "cells: $cells"
 puts $channel "macros: $macro_total"
 dict for {name count} $macros {
   puts $channel "  $name: $count"
+}
+puts $channel "worst endpoint slack by unit:"
+foreach unit [lsort [dict keys $unit_slack]] {
+  puts $channel "  $unit: [format %.1f [dict get $unit_slack $unit]] ps"
 }
 close $channel
 
