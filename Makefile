@@ -21,6 +21,7 @@ SLOW_LIBS = $(CELL_LIBS:%=$(ASAP7_LIB_DIR)/asap7sc7p5t_%) $(MACROS:%=$(ASAP7_LIB
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/tools.mk
+include formal/formal.mk
 
 .PHONY: ci lint elab test synth synth-1k mutants
 
@@ -28,6 +29,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) formal
 
 # LINT
 lint: lint-full lint-1k lint-small

@@ -9,3 +9,4 @@ bind/jt_haz_checker.sv
 bind/jt_acc_checker.sv
 bind/jt_dec_checker.sv
 bind/jt_cnt_checker.sv
+bind/jt_formal_props_checker.sv

@@ -1,0 +1,22 @@
+BUILD_DIR ?= build
+FORMAL_BUILD = $(abspath $(BUILD_DIR))/formal
+
+# Each run is a proof file and one of its tasks.
+FORMAL_RUNS := haz_forward.prove haz_forward.cover swp_bound.prove swp_bound.cover \
+  cnt_forward.prove cnt_forward.cover
+
+.PHONY: formal $(FORMAL_RUNS:%=formal-%)
+
+formal: $(FORMAL_RUNS:%=formal-%)
+	@echo "formal: $(words $(FORMAL_RUNS)) runs passed"
+
+# SymbiYosys exits with zero only on a pass, so a failed, undecided or timed-out proof and an
+# unreached cover stop the target.
+$(FORMAL_RUNS:%=formal-%): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* $(basename $*).sby $(patsubst .%,%,$(suffix $*)) \
+	  >$(FORMAL_BUILD)/$*.log 2>&1; \
+	status=$$?; \
+	grep -h "summary: Elapsed clock\|DONE" $(FORMAL_BUILD)/$*.log; \
+	[ $$status -eq 0 ] || tail -n 20 $(FORMAL_BUILD)/$*.log; \
+	exit $$status
