@@ -517,10 +517,12 @@ it had no effect at all.
   counted after the clear.
 - Reserved bits of ``CONTROL`` and ``COMMAND`` are ignored.
 
-The slave takes one write and one read at a time. A write takes effect in the
-cycle its response is raised. A read returns the value in the cycle its
-response is raised, so a read raised in the same cycle as a write's response
-to the same register returns the old value. A read of ``STATUS`` after the
+The slave takes one write and one read at a time. A write takes effect at the
+clock edge that raises its response, so the register holds the new value in
+the first cycle BVALID is high. A read samples the register at the clock edge
+that raises its response, so it returns the value of the cycle before RVALID
+rises. A read and a write whose responses rise at the same edge therefore see
+the read return the old value. A read of ``STATUS`` after the
 response to a command write returns ``CMD_BUSY`` set unless the command has
 already completed.
 
