@@ -22,6 +22,7 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/tools.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 .PHONY: ci lint elab test synth synth-1k mutants
 
