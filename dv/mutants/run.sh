@@ -3,13 +3,8 @@ set -eu
 
 root=$(pwd)
 table=$root/dv/mutants/mutants.tsv
-[ -f "$table" ] || { echo "no mutant table at dv/mutants/mutants.tsv" >&2; exit 1; }
-
-work=$(mktemp -d)
-trap 'rm -rf "$work"' EXIT
-rows=$work/rows
-baselines=$work/baselines
-: >"$baselines"
+jobs=${MUTANT_JOBS:-4}
+separator=$(printf '\037')
 
 # Copy of the tree without its history and build outputs
 make_copy() {
@@ -26,14 +21,45 @@ run_copy() {
   cut -d' ' -f1 "$1"/build/test/*/result 2>/dev/null || echo MISSING
 }
 
-killed=0
-survived=0
-waived=0
-unchecked=0
+# ONE BASELINE
+if [ "${1:-}" = "--baseline" ]; then
+  work=$2
+  number=$3
+  entry=$(sed -n "${number}p" "$work/entries")
+  copy=$(make_copy)
+  run_copy "$copy" "$entry" >"$work/baseline.$number"
+  rm -rf "$copy"
+  exit 0
+fi
 
+# ONE ROW
+# The fault is written at the line found while planning, which may differ
+# from the table's line after an RTL edit.
+if [ "${1:-}" = "--row" ]; then
+  work=$2
+  number=$3
+  IFS=$separator read -r id file line at new entry <<EOF
+$(sed -n "${number}p" "$work/jobs")
+EOF
+  copy=$(make_copy)
+  NEW=$new awk -v at="$at" 'NR == at { print ENVIRON["NEW"]; next } { print }' \
+    "$root/$file" >"$copy/$file"
+  run_copy "$copy" "$entry" >"$work/result.$id"
+  rm -rf "$copy"
+  exit 0
+fi
+
+[ -f "$table" ] || { echo "no mutant table at dv/mutants/mutants.tsv" >&2; exit 1; }
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+: >"$work/entries"
+: >"$work/jobs"
+: >"$work/plan"
+
+# PLAN
 # Tabs become unit separators so that empty columns survive read.
-separator=$(printf '\037')
-awk -F'\t' -v OFS="$separator" '!/^#/ && $1 != "id" { $1 = $1; print }' "$table" >"$rows"
+awk -F'\t' -v OFS="$separator" '!/^#/ && $1 != "id" && NF > 0 { $1 = $1; print }' "$table" \
+  >"$work/rows"
 while IFS=$separator read -r id file line old new unit class test waiver; do
   if [ $# -gt 0 ]; then
     case " $* " in
@@ -41,71 +67,99 @@ while IFS=$separator read -r id file line old new unit class test waiver; do
       *) continue ;;
     esac
   fi
+  note=""
 
   if [ -z "$test" ]; then
-    echo "NOT RUN  $id $file:$line  no catching test named"
-    unchecked=$((unchecked + 1))
+    note="no catching test named"
+  else
+    entry=$(awk -v name="$test" '{ sub(/#.*/, "") } $1 == name { print; exit }' dv/tests.list)
+    [ -n "$entry" ] || note="test $test is not in dv/tests.list"
+  fi
+
+  # An edit above the row moves its line. The old text is then taken only
+  # where it occurs exactly once in the file.
+  at=""
+  if [ -z "$note" ]; then
+    if [ ! -f "$file" ]; then
+      note="line gone ($file is missing)"
+    elif [ "$(sed -n "${line}p" "$file")" = "$old" ]; then
+      at=$line
+    else
+      found=$(OLD=$old awk '$0 == ENVIRON["OLD"] { print NR }' "$file")
+      if [ -n "$found" ] && [ "$(echo "$found" | wc -l)" -eq 1 ]; then
+        at=$found
+      else
+        note="line gone"
+      fi
+    fi
+  fi
+
+  if [ -n "$note" ]; then
+    printf '%s%s%s%s%s%s%s\n' "$id" "$separator" "$file:$line" "$separator" "NOTE" "$separator" "$note" \
+      >>"$work/plan"
     continue
   fi
-  entry=$(awk -v name="$test" '{ sub(/#.*/, "") } $1 == name { print; exit }' dv/tests.list)
-  if [ -z "$entry" ]; then
-    echo "NOT RUN  $id $file:$line  test $test is not in dv/tests.list"
+
+  grep -qxF "$entry" "$work/entries" || echo "$entry" >>"$work/entries"
+  printf '%s%s%s%s%s%s%s%s%s%s%s\n' "$id" "$separator" "$file" "$separator" "$line" "$separator" \
+    "$at" "$separator" "$new" "$separator" "$entry" >>"$work/jobs"
+  printf '%s%s%s%s%s%s%s%s%s%s%s\n' "$id" "$separator" "$file:$at" "$separator" "RUN" "$separator" \
+    "$test" "$separator" "$entry" "$separator" "$waiver" >>"$work/plan"
+done <"$work/rows"
+
+# RUNS
+# Baselines first, so that every row is judged against a test that passes on
+# the RTL as it stands.
+entries=$(wc -l <"$work/entries")
+rows=$(wc -l <"$work/jobs")
+[ "$entries" -eq 0 ] || seq 1 "$entries" | xargs -P "$jobs" -I{} sh "$0" --baseline "$work" {}
+[ "$rows" -eq 0 ] || seq 1 "$rows" | xargs -P "$jobs" -I{} sh "$0" --row "$work" {}
+
+# RESULTS
+killed=0
+survived=0
+waived=0
+unchecked=0
+while IFS=$separator read -r id where kind test entry waiver; do
+  if [ "$kind" = NOTE ]; then
+    echo "NOT RUN  $id $where  $test"
     unchecked=$((unchecked + 1))
     continue
   fi
 
-  # BASELINE
-  # A kill counts only where the same test passes on the RTL as it stands.
-  baseline=$(sed -n "s/^$test //p" "$baselines")
-  if [ -z "$baseline" ]; then
-    copy=$(make_copy)
-    baseline=$(run_copy "$copy" "$entry")
-    rm -rf "$copy"
-    echo "$test $baseline" >>"$baselines"
-  fi
+  number=$(grep -nxF "$entry" "$work/entries" | cut -d: -f1)
+  baseline=$(cat "$work/baseline.$number" 2>/dev/null || echo MISSING)
+  result=$(cat "$work/result.$id" 2>/dev/null || echo MISSING)
   if [ "$baseline" != PASS ]; then
-    echo "NOT RUN  $id $file:$line  $test ends with $baseline without the fault"
+    echo "NOT RUN  $id $where  $test ends with $baseline without the fault"
     unchecked=$((unchecked + 1))
     continue
   fi
-
-  # FAULT
-  copy=$(make_copy)
-  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-    echo "NOT RUN  $id $file:$line  line gone"
-    unchecked=$((unchecked + 1))
-    rm -rf "$copy"
-    continue
-  fi
-  NEW=$new awk -v at="$line" 'NR == at { print ENVIRON["NEW"]; next } { print }' \
-    "$root/$file" >"$copy/$file"
-  result=$(run_copy "$copy" "$entry")
-  rm -rf "$copy"
 
   case $result in
     FAIL)
-      echo "KILLED   $id $file:$line  by $test"
+      echo "KILLED   $id $where  by $test"
       killed=$((killed + 1))
       ;;
     PASS)
       if [ -n "$waiver" ]; then
-        echo "WAIVED   $id $file:$line  survived $test: $waiver"
+        echo "WAIVED   $id $where  survived $test: $waiver"
         waived=$((waived + 1))
       else
-        echo "SURVIVED $id $file:$line  $test passed"
+        echo "SURVIVED $id $where  $test passed"
         survived=$((survived + 1))
       fi
       ;;
     BUILD)
-      echo "NOT RUN  $id $file:$line  does not build"
+      echo "NOT RUN  $id $where  does not build"
       unchecked=$((unchecked + 1))
       ;;
     *)
-      echo "NOT RUN  $id $file:$line  $test ended with ${result:-no result}"
+      echo "NOT RUN  $id $where  $test ended with $result"
       unchecked=$((unchecked + 1))
       ;;
   esac
-done <"$rows"
+done <"$work/plan"
 
 echo "$killed killed, $survived survived, $waived waived, $unchecked not run"
 [ "$survived" -eq 0 ] && [ "$unchecked" -eq 0 ] && [ $((killed + waived)) -gt 0 ]
