@@ -1,0 +1,109 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A second reading of the plan added two more cases (S1 and S2). Each
+finding below has its failing case, the fix now in the design and the test or
+run that covers it. Test names are those of ``dv/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case in the plan
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Init on command while ops are in flight. Metering is switched off under
+       traffic and init is written two cycles later. Init clears a word, then
+       an older packet writes its old buckets and counter row over it, and the
+       write ports see two writers in one cycle.
+     - high
+     - Init on command stops the slot grants and waits until no state or
+       counter op is left in R0 to R14 before it takes the ports.
+     - ``init_under_traffic``, and the memory checker's assertion that no op
+       write lands while init runs
+   * - R2
+     - At the slowest legal sweep interval, with the hold high 3 cycles in 4,
+       a meter is revisited only after 2^32 clocks, so its elapsed time
+       aliases to nearly zero. With a sweep enable left clear the same
+       happens to any idle meter.
+     - high
+     - The sweep timer counts clocks, the limit is 2^(T-3)/N - 2G, the sweep
+       enable is gone, the hold limit is stated, and a sticky ``LATE`` bit
+       flags any elapsed time of 2^(T-1) or more.
+     - ``wrap`` (small build, 75% hold), ``worst_upstream``
+   * - R3
+     - The slowest legal sweep could not be simulated or proved, because the
+       revisit was 2^30 cycles at every size and the limit formula went
+       negative for a small formal instance.
+     - high
+     - The limit is derived from N, T and G in one place, and a small build
+       (N = 16, T = 20, G = 16) runs the wrap case in a few hundred thousand
+       cycles.
+     - ``wrap``
+   * - R4
+     - The required runs did not fit the CI budget. Sixteen 2,000,000-cycle
+       runs with a randomize() call per cycle take about an hour.
+     - high
+     - Most top-level runs use a small table, stimulus is drawn with
+       $urandom, and the sixteen accuracy runs are parallel jobs.
+     - ``accuracy`` (16 runs in ``make test``)
+   * - R5
+     - A 16 MiB burst cannot be written. A 24-bit field holds at most
+       2^24 - 1, and 2^24 would become a cap of zero.
+     - low
+     - The limit is 2^24 - 1 bytes and a larger value is refused with SLVERR.
+     - ``regs_access``
+   * - R6
+     - The hold reaches about 12,000 flop enables and 3,600 macro enables at
+       full size, which needs 0.6 to 0.8 ns of buffering.
+     - low
+     - The constraints give the hold input a delay that leaves that margin.
+     - ``make synth``
+   * - S1
+     - The host stages a profile for meter 7 and commits, then stages meter 8
+       while the commit still waits for its slot. The commit writes meter 7
+       with a mix of both profiles. A hold between the profile write and the
+       clamp lets the host change the caps under the clamp as well.
+     - high
+     - The commit copies the staged profile, meter and option into private
+       registers when the command is accepted, and uses only that copy.
+     - ``commit_staging``
+   * - S2
+     - With the hold in long bursts (14,300 running clocks, then 128,000 held)
+       the sweep timer expires during the hold and a single pending request
+       serves only one meter per period. The revisit grows to 4.66e9 clocks
+       while each elapsed time still reads below 2^31, so ``LATE`` stays
+       clear.
+     - high
+     - The sweeper counts owed sweeps (up to N) and asks for every idle slot
+       while one is owed. The hold limit is stated over windows of 2^(T-2)
+       clocks, and the revisit bound becomes N x I + 2^(T-2) clocks, below
+       2^(T-1).
+     - ``wrap`` and a directed burst-hold run in ``worst_upstream``
+
+Cases that the reviewers worked through and found sound: the stage numbering
+and the 14-register latency, the hazard window of nine state ops (distance 9
+meets the read on the same edge), base selection by distance, the source time
+taken from the same op as the buckets, bubbles and pass ops in the window,
+counter forwarding over four ops, memory port use per op, the three modes
+against their RFCs, the split-accrual argument for sweeps, saturation at
+2^61 - 1, the nine-adder loop, the two-stage multiply, the macro counts, a
+commit with packets ahead and behind it in the window, a hold in mid-loop, and
+a reset in mid-traffic.
+
+Changes to the plan
+-------------------
+
+- The sweeper keeps a count of owed sweeps instead of a single request (S2).
+  The plan's revisit figure assumed that holds are spread evenly, which the
+  traffic limits did not promise.
+- The hold limit is stated per window of 2^(T-2) clocks, because a bare
+  percentage allows all holds to fall into the slot waits.
+- A commit works from a private copy of the staged profile (S1).
+- Init writes each update time as the time base at the moment of the write,
+  so that a meter cleared by init does not raise ``LATE`` at its first sweep.
