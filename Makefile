@@ -21,6 +21,7 @@ SLOW_LIBS = $(CELL_LIBS:%=$(ASAP7_LIB_DIR)/asap7sc7p5t_%) $(MACROS:%=$(ASAP7_LIB
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/tools.mk
+include tools/pnr.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 

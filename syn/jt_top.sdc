@@ -1,8 +1,16 @@
-# CLOCK
+# CLOCKS
 set clock_period 3000
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# The neighbouring stages and the host are clocked from the same tree as this
+# block, so the port delays count from a virtual clock that the layout keeps
+# aligned with the arrival of clk at the registers. Before the clock tree is
+# built the two clocks coincide.
+create_clock -name clk_io -period $clock_period
+
 # INPUTS
+# The neighbouring stages and the host drive from flops, so 40% of the period is
+# left to their clock-to-output and wiring.
 set data_inputs [get_ports {
   up_tcm_*
   s_axi_awvalid s_axi_awaddr* s_axi_awprot*
@@ -11,25 +19,24 @@ set data_inputs [get_ports {
   s_axi_arvalid s_axi_araddr* s_axi_arprot*
   s_axi_rready
 }]
-# The neighbouring stages and the host drive from flops, so 40% of the period is
-# left to their clock-to-output and wiring.
-set_input_delay -clock clk -max 1200 $data_inputs
-set_input_delay -clock clk -min 100 $data_inputs
+set_input_delay -clock clk_io -max 1200 $data_inputs
+set_input_delay -clock clk_io -min 100 $data_inputs
 
 # The hold arrives earlier than the other inputs because it reaches about 12,000
 # flop enables and 3,600 macro enables at full size. That leaves 800 ps for its
 # buffer tree and 200 ps for the enable mux and setup.
-set_input_delay -clock clk -max 2000 [get_ports down_tcm_hold]
-set_input_delay -clock clk -min 100 [get_ports down_tcm_hold]
+set_input_delay -clock clk_io -max 2000 [get_ports down_tcm_hold]
+set_input_delay -clock clk_io -min 100 [get_ports down_tcm_hold]
 
-set_input_delay -clock clk -max 1200 [get_ports rst_n]
-set_input_delay -clock clk -min 100 [get_ports rst_n]
+set_input_delay -clock clk_io -max 1200 [get_ports rst_n]
+set_input_delay -clock clk_io -min 100 [get_ports rst_n]
 
 # OUTPUTS
 # The negative minimum asks for 50 ps of hold at the downstream flops.
-set_output_delay -clock clk -max 1200 [all_outputs]
-set_output_delay -clock clk -min -50 [all_outputs]
+set_output_delay -clock clk_io -max 1200 [all_outputs]
+set_output_delay -clock clk_io -min -50 [all_outputs]
 
 # EXCEPTIONS
-# The reset is not buffered until placement, so its fan-out is left untimed here.
+# The reset is not buffered until placement, so its fan-out is left untimed
+# here. The layout times it again from the clock tree on.
 set_false_path -from [get_ports rst_n]
