@@ -1,0 +1,98 @@
+PNR_BUILD = $(BUILD_DIR)/pnr
+PNR_FLOW_WORK = $(CURDIR)/$(PNR_BUILD)/flow
+PNR_RESULTS = $(PNR_FLOW_WORK)/results/asap7/jt_top_1k/base
+PNR_REPORTS = $(PNR_FLOW_WORK)/reports/asap7/jt_top_1k/base
+PNR_NETLIST = $(BUILD_DIR)/synth/1k/jt_top.v
+PNR_SDC = syn/jt_top.sdc
+PNR_THREADS ?= 6
+
+# LAYOUT
+# laypnr stands in for openroad under the stock flow. The synthesized netlist
+# is placed as the flow's synthesis result, and -o keeps make from redoing it.
+# A hook keeps the virtual clock of the port delays on the clock tree.
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_FLOW_WORK) \
+  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_THREADS) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) SDC_FILE=$(CURDIR)/$(PNR_SDC) \
+  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# EQUIVALENCE
+PNR_EQUIV = $(PNR_BUILD)/equiv
+PNR_EQUIV_LIBS = $(CELL_LIBS:%=$(ASAP7_LIB_DIR)/asap7sc7p5t_%)
+comma := ,
+space := $() $()
+PNR_EQUIV_LIBERTY = [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(PNR_EQUIV_LIBS),'$(lib)')))]
+
+# GATE-LEVEL SIMULATION
+PNR_GATES = $(PNR_BUILD)/gates
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)
+
+.PHONY: pnr pnr-layout pnr-equiv pnr-gates
+
+# The three steps run even where one fails, so that each reports.
+pnr: synth-1k
+	@status=0; \
+	for step in pnr-layout pnr-equiv pnr-gates; do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$step || status=1; \
+	done; \
+	exit $$status
+
+pnr-layout:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
+	@test -f $(PNR_NETLIST) || { echo "$(PNR_NETLIST) is missing, run make synth-1k"; exit 1; }
+	rm -rf $(PNR_FLOW_WORK) $(PNR_BUILD)/layout.txt
+	mkdir -p $(PNR_RESULTS)
+	cp -p $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp -p $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@start=$$(date +%s); \
+	$(PNR_FLOW) finish >$(PNR_BUILD)/flow.log 2>&1; \
+	status=$$?; \
+	echo "run time: $$(($$(date +%s) - start)) s" >$(PNR_BUILD)/layout.txt; \
+	if [ -f $(PNR_REPORTS)/signoff.txt ]; then \
+	  cat $(PNR_REPORTS)/signoff.txt >>$(PNR_BUILD)/layout.txt; \
+	else \
+	  status=1; \
+	  echo "FAIL: the flow stopped before the sign-off checks" >>$(PNR_BUILD)/layout.txt; \
+	  [ -f $(PNR_REPORTS)/5_route_drc.rpt ] && echo "router DRC violations: $$(grep -c 'violation type:' $(PNR_REPORTS)/5_route_drc.rpt)" >>$(PNR_BUILD)/layout.txt; \
+	fi; \
+	cat $(PNR_BUILD)/layout.txt; \
+	[ $$status -eq 0 ] || tail -n 20 $(PNR_BUILD)/flow.log; \
+	exit $$status
+
+# Both the synthesized and the routed netlist are proved against the RTL.
+pnr-equiv:
+	rm -rf $(PNR_EQUIV)
+	mkdir -p $(PNR_EQUIV)/in
+	gatesyn ref --top jt_top $(addprefix -G,$(PARAMS_1k)) $(addprefix --blackbox ,$(MACROS)) \
+	  --findings $(PNR_EQUIV)/in/ref.findings -o $(PNR_EQUIV)/in/ref.v -F $(RTL_LIST) $(MACRO_MODELS) \
+	  >$(PNR_EQUIV)/ref.log 2>&1
+	cp $(PNR_NETLIST) $(PNR_EQUIV)/in/synthesized.v
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV)/in/routed.v
+	@status=0; \
+	for netlist in synthesized routed; do \
+	  sed -e "s|@NETLIST@|in/$$netlist.v|" -e "s|@LIBERTY@|$(PNR_EQUIV_LIBERTY)|" \
+	    tools/equiv_job.yaml >$(PNR_EQUIV)/$$netlist.yaml; \
+	  (cd $(PNR_EQUIV) && exec eqcheck --config $$netlist.yaml) >$(PNR_EQUIV)/$$netlist.log 2>&1; \
+	  result=$$?; \
+	  echo "$$netlist netlist: exit $$result, $$(grep -m1 'Verdict:' $(PNR_EQUIV)/$$netlist.log | sed 's/.*Verdict: //' | cut -c1-60)"; \
+	  [ $$result -eq 0 ] || status=1; \
+	done; \
+	exit $$status
+
+# The smoke test runs on the synthesized netlist from unknown register and
+# memory contents, and the shell checks the control outputs after reset.
+pnr-gates:
+	rm -rf $(PNR_GATES)
+	mkdir -p $(PNR_GATES)
+	sed 's/^module jt_top(/module jt_top_netlist(/' $(PNR_NETLIST) >$(PNR_GATES)/jt_top_netlist.v
+	grep -q '^module jt_top_netlist(' $(PNR_GATES)/jt_top_netlist.v
+	@status=0; \
+	(cd $(PNR_GATES) && exec poppy sim $(CURDIR)/rtl/jt_pkg.sv $(CURDIR)/dv/gates/jt_top_netlist_shell.sv \
+	  jt_top_netlist.v $(MACRO_MODELS:%=$(CURDIR)/%) $(ASAP7_CELL_MODELS) -F $(CURDIR)/$(TB_LIST) \
+	  $(CURDIR)/dv/tb/jt_regs_dpi.c --c-include $(CURDIR)/sw --top tb $(addprefix -G,$(PARAMS_1k)) \
+	  -nospecify --seed 1 +TEST=smoke) >$(PNR_GATES)/smoke.log 2>&1 || status=1; \
+	grep -q '^\(ERROR\|FATAL\):' $(PNR_GATES)/smoke.log && status=1; \
+	grep -q '^smoke: PASSED' $(PNR_GATES)/smoke.log || status=1; \
+	grep '^netlist shell: control outputs known' $(PNR_GATES)/smoke.log || status=1; \
+	[ $$status -eq 0 ] && echo "gate-level smoke test: PASS" || { echo "gate-level smoke test: FAIL"; tail -n 20 $(PNR_GATES)/smoke.log; }; \
+	exit $$status
