@@ -118,6 +118,9 @@ class jt_monitor;
     end
     response_seen = vif.monitor_cb.axi_bvalid && !vif.monitor_cb.axi_bready;
 
+    // A loaded value is the time base already in the cycle its response is raised.
+    if (time_load) last_time = load_value;
+
     // VERDICT PORTS
     if (!outputs[19] && outputs[18:0] != 0)
       sb.report_error($sformatf("verdict outputs %h while valid is low", outputs[18:0]));
@@ -159,6 +162,6 @@ class jt_monitor;
     last_hold = hold;
     last_outputs = outputs;
     last_valid_cycle = 1;
-    time_base = time_load ? load_value : ((time_base + 1) & time_mask);
+    time_base = (last_time + 1) & time_mask;
   endfunction
 endclass

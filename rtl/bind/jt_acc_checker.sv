@@ -47,9 +47,10 @@ module jt_acc_checker
   end
 
   // ELAPSED TIME
+  // Only state ops read a source time, so the others may carry unknown values.
   a_elapsed_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !hold |=> elapsed_r4 == STAMP_W'((WIDE_W'($past(
+      !hold && is_state_op(haz_acc_op_r3.kind) |=> elapsed_r4 == STAMP_W'((WIDE_W'($past(
       haz_acc_op_r3.stamp
   )) + (WIDE_W'(1) << TIME_W) - WIDE_W'($past(
       haz_acc_source_r3
@@ -57,7 +58,7 @@ module jt_acc_checker
 
   a_elapsed_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      WIDE_W'(elapsed_r4) < (WIDE_W'(1) << TIME_W));
+      is_state_op(op_r4.kind) |-> WIDE_W'(elapsed_r4) < (WIDE_W'(1) << TIME_W));
 
   // LATE PULSE
   a_late_state_op :
