@@ -172,7 +172,8 @@ The pipeline carries one op per unheld cycle. Only packets produce verdicts.
        below ``METER_LIMIT``
      - untouched
      - untouched
-     - the pre-color with ENABLE clear, red otherwise, drop flag clear
+     - the pre-color (3 delivered as red) with ENABLE clear, red otherwise,
+       drop flag clear
    * - sweep
      - an idle slot granted to the sweeper
      - accrued
@@ -513,8 +514,8 @@ it had no effect at all.
   ignored. A late refresh seen in the cycle the clear takes effect leaves
   ``LATE`` set.
 - A write to ``ERROR_COUNT`` sets it to zero, whatever the data. An
-  out-of-range descriptor counted in the cycle the clear takes effect is
-  counted after the clear.
+  out-of-range descriptor taken in the cycle just before the clear's response
+  is raised is counted after the clear, so none is lost.
 - Reserved bits of ``CONTROL`` and ``COMMAND`` are ignored.
 
 The slave takes one write and one read at a time. A write takes effect at the
@@ -522,7 +523,8 @@ clock edge that raises its response, so the register holds the new value in
 the first cycle BVALID is high. A read samples the register at the clock edge
 that raises its response, so it returns the value of the cycle before RVALID
 rises. A read and a write whose responses rise at the same edge therefore see
-the read return the old value. A read of ``STATUS`` after the
+the read return the old value. A descriptor taken in the first cycle of a
+``CONTROL`` or ``METER_LIMIT`` write's response already sees the new value. A read of ``STATUS`` after the
 response to a command write returns ``CMD_BUSY`` set unless the command has
 already completed.
 
