@@ -1529,6 +1529,7 @@ class jt_host_reset_mid_traffic extends jt_host_test;
     int meters[$];
     int first_cycle_packets = 0;
     int first_cycle_accesses = 0;
+    int saved_load;
 
     quiet_traffic();
     env.bring_up();
@@ -1579,6 +1580,12 @@ class jt_host_reset_mid_traffic extends jt_host_test;
           reset_cycle = env.axi_vif.cycle;
         end
       join
+
+      // Offer a descriptor in every cycle around the release, with the idle slot that the
+      // upstream owes placed well after it.
+      saved_load = env.drv.load_percent;
+      env.drv.load_percent = 100;
+      env.drv.busy_run = 0;
       repeat (3 + round) begin
         @(posedge env.vif.clk);
         #0;
@@ -1610,6 +1617,7 @@ class jt_host_reset_mid_traffic extends jt_host_test;
           hold_first  = env.vif.monitor_cb.hold;
         end
       join
+      env.drv.load_percent = saved_load;
       if (host.request_cycle == env.axi_vif.release_cycle) first_cycle_accesses++;
       check_value("cycle of the first access after reset", host.request_cycle,
                   env.axi_vif.release_cycle);

@@ -878,6 +878,8 @@ module tb_jt_dec;
     csr_acc_old_profile = garbage_profile();
     csr_acc_new_profile = garbage_profile();
 
+    // The expected pipeline starts empty, so the first reset drops nothing.
+    clear_pipe();
     apply_reset();
 
     // Directed cases
