@@ -84,7 +84,9 @@ run that covers it. Test names are those of ``dv/tests.list``.
        while one is owed. The hold limit is stated over windows of 2^(T-2)
        clocks, and the revisit bound becomes N x I + 2^(T-2) clocks, below
        2^(T-1).
-     - ``wrap`` and a directed burst-hold run in ``worst_upstream``
+     - ``wrap`` with holds in bursts (7,000 running and 58,600 held clocks in
+       the small build). With the owed count cut to one sweep, that run ends
+       with ``LATE`` set, and the sweep-bound assertion fires.
 
 Cases that the reviewers worked through and found sound: the stage numbering
 and the 14-register latency, the hazard window of nine state ops (distance 9

@@ -4,7 +4,8 @@ typedef enum int {
   JT_HOLD_OFF,
   JT_HOLD_SINGLE,
   JT_HOLD_RUNS,
-  JT_HOLD_PERCENT
+  JT_HOLD_PERCENT,
+  JT_HOLD_BURST
 } jt_hold_mode_e;
 
 class jt_hold_driver;
@@ -15,6 +16,9 @@ class jt_hold_driver;
   int            hold_window;  // clocks over which at least a tenth must be unheld
   int            window_clocks;
   int            window_unheld;
+  int            burst_running;  // unheld clocks, then burst_held held clocks, repeated
+  int            burst_held;
+  int            burst_position;
 
   function new(int time_width);
     mode = JT_HOLD_OFF;
@@ -27,6 +31,14 @@ class jt_hold_driver;
     this.mode = mode;
     this.percent = percent;
     run_left = 0;
+  endfunction
+
+  // The caller picks a pattern that meets the hold limit in every window by itself.
+  function void set_burst(int running, int held);
+    mode = JT_HOLD_BURST;
+    burst_running = running;
+    burst_held = held;
+    burst_position = 0;
   endfunction
 
   function void restart();
@@ -52,6 +64,12 @@ class jt_hold_driver;
         end else begin
           hold = ($urandom_range(29) == 0);
         end
+      end
+      JT_HOLD_BURST: begin
+        hold = (burst_position >= burst_running);
+        burst_position = (burst_position + 1 == burst_running + burst_held) ? 0 :
+            burst_position + 1;
+        return hold;
       end
       default: hold = ($urandom_range(99) < percent);
     endcase

@@ -461,6 +461,8 @@ class jt_test_wrap extends jt_top_test;
     longint unsigned wrap = longint'(1) << env.time_width;
     longint unsigned idle_from;
     int              hold_percent;
+    int              burst_running;
+    int              burst_held;
 
     env.bring_up(env.sweep_interval_max);
     profile.cbs = 24'hFFFFFF;
@@ -480,6 +482,12 @@ class jt_test_wrap extends jt_top_test;
     idle_from = env.mon.cycle;
     if (!$value$plusargs("HOLD_PERCENT=%d", hold_percent)) hold_percent = 75;
     env.holder.set_mode(JT_HOLD_PERCENT, hold_percent);
+
+    // Holds in long bursts put every expiry of the sweep timer into a held stretch. Each
+    // running stretch then has to serve all the sweeps owed since the last one.
+    if ($value$plusargs("HOLD_RUNNING=%d", burst_running) &&
+        $value$plusargs("HOLD_HELD=%d", burst_held))
+      env.holder.set_burst(burst_running, burst_held);
     env.drv.hot_meters = '{0, 1, 2, 3};
     env.drv.repeat_percent = 0;
     env.drv.index_limit = 4;
