@@ -32,6 +32,8 @@ ci:
 	$(MAKE) elab
 	$(MAKE) test
 	$(MAKE) formal
+	$(MAKE) coverage
+	$(MAKE) mutants
 
 # LINT
 lint: lint-full lint-1k lint-small
