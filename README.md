@@ -106,7 +106,7 @@ synthesis but before placement, so it is an estimate until layout.
 | Figure | Full size (`make synth`) | 1,024 meters (`make synth-1k`) |
 | --- | --- | --- |
 | Worst setup slack | +469.5 ps | +695.9 ps |
-| Worst path | hold input to the profile read mux | hold input to the memory read mux |
+| Worst path | hold input to the profile read mux | hold input to a counter macro write enable |
 | Cells | 128,182 | 43,004 |
 | Macros | 1,840 (48 fakeram7_2048x39, 1,792 fakeregfile_128x64) | 59 (3 and 56) |
 
