@@ -4,9 +4,10 @@ TB_LIST := dv/tb/jt_tb.f
 JOBS ?= $(shell nproc)
 
 # BUILDS
-PARAMS_full := NUM_METERS=32768 TIME_W=32 IDLE_GAP=1024
-PARAMS_1k := NUM_METERS=1024 TIME_W=32 IDLE_GAP=1024
-PARAMS_small := NUM_METERS=16 TIME_W=20 IDLE_GAP=16
+# The parameters of each build are kept in its file list.
+PARAMS_full := $(shell sed -n 's/^-G//p' rtl/jt_full.f)
+PARAMS_1k := $(shell sed -n 's/^-G//p' rtl/jt_1k.f)
+PARAMS_small := $(shell sed -n 's/^-G//p' rtl/jt_small.f)
 
 RTL_LIST := rtl/jt_rtl.f
 MACROS := fakeram7_2048x39 fakeregfile_128x64
