@@ -304,8 +304,10 @@ class jt_test_accuracy extends jt_top_test;
     jt_wide_t               bound;
     bit              [59:0] committed;
     jt_host_event           snapshot;
+    bit                     start_full;
 
     if (!$value$plusargs("RATE=%d", rate_index)) rate_index = 15;
+    start_full = $test$plusargs("START_FULL");
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 2_000_000;
     bits_per_second = 8.0e3 * ((200.0e9 / 8.0e3) ** (rate_index / 15.0));
     profile.mode = JT_MODE_SRTCM;
@@ -315,10 +317,16 @@ class jt_test_accuracy extends jt_top_test;
     profile.cbs = 24'hFFFFFF;
     profile.ebs = 24'hFFFFFF;
 
-    // The committed bucket starts empty, so no credit is lost to its cap.
+    // The committed bucket starts empty, so no credit is lost to its cap. With START_FULL it
+    // starts full at a smaller burst instead, so that the burst term of the bound is used, and
+    // the credited total is then not observable because credit is lost to the cap.
+    if (start_full) begin
+      profile.cbs = 24'd100_000;
+      profile.ebs = 24'd100_000;
+    end
     env.bring_up();
     env.hold_enabled = 0;
-    env.configure_meter(meter, profile, 0);
+    env.configure_meter(meter, profile, start_full);
     commit_cycle = env.last_event.op_cycle;
     env.set_enable(1);
     env.drv.hot_meters = '{meter};
@@ -355,9 +363,15 @@ class jt_test_accuracy extends jt_top_test;
              env.drv.taken, env.last_event.packets[JT_YELLOW], env.last_event.packets[JT_RED]);
 
     if (snapshot.expected == null) env.fail("the snapshot was never applied to the model");
-    else if (snapshot.expected.committed_capped)
+    else if (start_full) begin
+      if (green_units + committed > product + (jt_wide_t'(profile.cbs) << 36))
+        env.fail("green bytes and the bucket exceed the burst plus the product");
+    end else if (snapshot.expected.committed_capped)
       env.fail("the committed bucket reached its cap, so the credited total is not observable");
-    if (green_units + committed != product)
+    if (start_full) begin
+      $display("accuracy rate %0d: started full at CBS %0d bytes, exact total not checked",
+               rate_index, profile.cbs);
+    end else if (green_units + committed != product)
       env.fail($sformatf(
                "credited tokens %0d differ from the product %0d", green_units + committed, product
                ));

@@ -53,9 +53,8 @@ Every figure below names the make target that measured it.
 
 ### Tests
 
-`make test` runs 68 unit and top-level tests on fixed seeds: 67 pass and none
-fails (the wrap run with holds in bursts was added after that count). On 8
-cores the suite takes about 90 seconds. Each top-level test checks every
+`make test` runs 71 unit and top-level tests on fixed seeds. On 8 cores the
+suite takes about 90 seconds. Each top-level test checks every
 verdict and its latency against the reference model and ends by comparing the
 state and counters of the meters with the model.
 
@@ -83,6 +82,12 @@ maximum frame plus CIR times the elapsed time.
 | 2.06e10 | 253836, 21 | 15,493,167 | 32,280,032 | 1,064,712,195,419,406,336 |
 | 6.42e10 | 197556, 23 | 48,232,645 | 65,020,167 | 3,314,597,119,980,994,560 |
 | 2.00e11 | 153754, 25 | 150,154,747 | 166,943,728 | 10,318,730,915,244,670,976 |
+
+These runs start with an empty bucket, so that no credit is lost to the cap and
+the credited total can be checked exactly. Three more runs start full at a CBS
+of 100,000 bytes, where the burst term of the bound matters. At 2.34e6 b/s they
+pass 101,753 green bytes against a bound of 110,972, and at 2.00e11 b/s
+150,249,872 against 150,266,288.
 
 ### Coverage, proofs and mutants
 
@@ -144,8 +149,6 @@ target fails and no sign-off timing exists yet.
   not cover the loop's base select inside jt_dec, the RAM wrappers, a reset
   after the first cycle, or a change of `SWEEP_INTERVAL` while sweeps are
   owed, and they count unheld cycles instead of modelling the hold limit.
-- The accuracy runs start with an empty committed bucket, so the CBS term of
-  their bound is never used.
 - Counter wrap at 2^32 packets and 2^40 bytes and `ERROR_COUNT` saturation are
   never reached by a test.
 - The full build has no coverage figure, and its final check compares the
