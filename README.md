@@ -36,11 +36,17 @@ ASAP7.
 
 ## Documents
 
-- `doc/interface.rst`: ports, timing, arithmetic, registers and commands.
-- `doc/microarchitecture.rst`: pipeline, memories and forwarding.
-- `doc/design_review.rst`: review findings and the tests that cover them.
-- `sw/jt_regs.h`: the register map for software.
-- `tools/README.rst`: which tool runs each step, with versions.
+- The interface specification (`doc/interface.rst`) gives the ports, timing,
+  arithmetic, registers and commands.
+- The microarchitecture notes (`doc/microarchitecture.rst`) cover the
+  pipeline, memories and forwarding.
+- The design review (`doc/design_review.rst`) lists the review findings and
+  the tests that cover them, and the test plan (`doc/test_plan.rst`) maps
+  features to tests and cover points.
+- The register header (`sw/jt_regs.h`) gives software the register map.
+- The tool notes (`tools/README.rst`) say which tool runs each step, with
+  versions. The proofs, coverage and mutants are described beside their
+  scripts in `formal/`, `dv/coverage/` and `dv/mutants/`.
 
 ## Building and testing
 
