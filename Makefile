@@ -10,7 +10,7 @@ PARAMS_1k := $(shell sed -n 's/^-G//p' rtl/jt_1k.f)
 PARAMS_small := $(shell sed -n 's/^-G//p' rtl/jt_small.f)
 
 RTL_LIST := rtl/jt_rtl.f
-MACROS := fakeram7_2048x39 fakeregfile_128x64
+MACROS := fakeram7_2048x39 fakeregfile_64x64
 MACRO_MODELS := $(MACROS:%=rtl/models/%.v)
 
 # ASAP7 SLOW CORNER

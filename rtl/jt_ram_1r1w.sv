@@ -1,4 +1,4 @@
-// One-read one-write RAM: flops up to 4,096 bits, fakeregfile_128x64 banks above.
+// One-read one-write RAM: flops up to 4,096 bits, fakeregfile_64x64 banks above.
 module jt_ram_1r1w #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 64
@@ -66,7 +66,7 @@ module jt_ram_1r1w #(
     end
 
   end else begin : g_macros
-    localparam int MACRO_DEPTH = 128;
+    localparam int MACRO_DEPTH = 64;
     localparam int MACRO_WIDTH = 64;
     localparam int ROW_W = $clog2(MACRO_DEPTH);
     localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -88,7 +88,7 @@ module jt_ram_1r1w #(
     // MACRO ARRAY
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        fakeregfile_128x64 u_macro (
+        fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .ren_in   (bank_read[bank]),
             .raddr_in (read_row),

@@ -1,6 +1,6 @@
 -F jt_rtl.f
 models/fakeram7_2048x39.v
-models/fakeregfile_128x64.v
+models/fakeregfile_64x64.v
 bind/jt_ing_checker.sv
 bind/jt_swp_checker.sv
 bind/jt_csr_checker.sv

@@ -11,7 +11,7 @@ export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/1k/jt_top.v
 export SDC_FILE = $(PROJECT_DIR)/syn/jt_top.sdc
 
 # MACROS
-MEMORY_MACROS = fakeram7_2048x39 fakeregfile_128x64
+MEMORY_MACROS = fakeram7_2048x39 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MEMORY_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MEMORY_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

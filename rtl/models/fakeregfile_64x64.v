@@ -1,17 +1,17 @@
-// Simulation model of the ASAP7 fakeregfile_128x64 one-read one-write macro.
-module fakeregfile_128x64 (
+// Simulation model of the ASAP7 fakeregfile_64x64 one-read one-write macro.
+module fakeregfile_64x64 (
     input             rclk,
     input             ren_in,
-    input      [ 6:0] raddr_in,
+    input      [ 5:0] raddr_in,
     output reg [63:0] rdata_out,
     input             wclk,
     input             wen_in,
-    input      [ 6:0] waddr_in,
+    input      [ 5:0] waddr_in,
     input      [63:0] wdata_in,
     input      [63:0] wmask_in
 );
 
-  reg [63:0] memory[0:127];
+  reg [63:0] memory[0:63];
   integer row;
 
   // READ PORT
@@ -30,8 +30,8 @@ module fakeregfile_128x64 (
     if (wen_in === 1'b1 && ^waddr_in !== 1'bx) begin
       memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end else if (wen_in !== 1'b0) begin
-      for (row = 0; row < 128; row = row + 1) begin
-        if (^waddr_in === 1'bx || waddr_in == row[6:0]) memory[row] <= 64'bx;
+      for (row = 0; row < 64; row = row + 1) begin
+        if (^waddr_in === 1'bx || waddr_in == row[5:0]) memory[row] <= 64'bx;
       end
     end
   end
