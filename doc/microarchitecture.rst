@@ -128,6 +128,45 @@ profile read meets a write, and the checker flags one if it happens. No op
 reads or writes any memory while init runs, because metering is off and the
 slot grants are stopped.
 
+Memory macros
+-------------
+
+The wrappers keep an array of 4,096 bits or less in flops and build a larger
+one from ASAP7 macros. The profile memory uses fakeram7_2048x39 (one port).
+The state and counter memories use fakeregfile_64x64 (one read and one write
+port), one macro per 64 words and 64 bits of word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Word
+     - Macros at 32,768 meters
+     - Macros at 1,024 meters
+   * - profile
+     - 111 bits
+     - 3 wide by 16 deep, 48
+     - 3 wide by 1 deep, 3
+   * - state
+     - 152 bits
+     - 3 wide by 512 deep, 1,536
+     - 3 wide by 16 deep, 48
+   * - counters
+     - 216 bits
+     - 4 wide by 512 deep, 2,048
+     - 4 wide by 16 deep, 64
+
+The banks are reduced in two registered levels. The first takes the square
+root of the bank count rounded up (32:1 at full size, 4:1 at 1,024 meters) and
+the second the rest (16:1 and 4:1), so the read latency is the same at every
+size.
+
+The plan had fakeregfile_128x64, with half the banks. Its LEF view starts the
+M4 supply straps 24 nm past the end of the M4 pins, and the router could not
+reach those pins without spacing faults. fakeregfile_64x64 leaves 72 nm there.
+The cost is twice the macro count and a 32:1 first mux level at full size,
+which synthesis still closes with margin (see the README's synthesis results).
+
 Forwarding
 ----------
 
