@@ -156,10 +156,10 @@ port), one macro per 64 words and 64 bits of word.
      - 4 wide by 512 deep, 2,048
      - 4 wide by 16 deep, 64
 
-The banks are reduced in two registered levels. The first takes the square
-root of the bank count rounded up (32:1 at full size, 4:1 at 1,024 meters) and
-the second the rest (16:1 and 4:1), so the read latency is the same at every
-size.
+The banks are reduced in two registered levels. With b bank-address bits the
+first level selects among 2^ceil(b/2) banks (32:1 at full size, 4:1 at 1,024
+meters) and the second among the remaining groups (16:1 and 4:1), so the read
+latency is the same at every size.
 
 The plan had fakeregfile_128x64, with half the banks. Its LEF view starts the
 M4 supply straps 24 nm past the end of the M4 pins, and the router could not
