@@ -50,10 +50,17 @@ typedef struct {
 class jt_axi_host;
 
   virtual jt_axi_if vif;
+  jt_axi_regs regs;  // null on a host that must not check the register map
 
   // TIMING OPTIONS
+  // Fixed timing offers AW and W together as soon as an access is called and raises BREADY or
+  // RREADY in the cycle after the response rises, so tests that count cycles see the same
+  // timing on every run. Random timing offers the channels apart, stalls the ready signals and
+  // issues companion accesses beside the caller's.
   bit random_timing = 1;
   int unsigned max_delay = 3;
+  int unsigned ready_stall_max = 12;  // longest BREADY or RREADY low stretch
+  int unsigned companion_percent = 30;  // caller accesses that get a companion
   int unsigned handshake_limit = 2000;  // cycles to wait for a ready or a response
   int unsigned hold_allowance = 2000;  // longest hold run a test drives
 
@@ -67,15 +74,46 @@ class jt_axi_host;
   int unsigned errors;
   int unsigned writes;
   int unsigned reads;
+  int unsigned companions;
+  int unsigned second_writes;  // AW offered while an earlier write had no response
+  int unsigned reads_beside_writes;  // AR offered while a write had no response
+  int unsigned writes_beside_reads;  // AW offered while a read had no response
+  int unsigned second_reads;  // AR offered while an earlier read had no response
+  int unsigned same_cycle_offers;  // cycles where AR and AW are raised together
+  int unsigned data_first;  // writes whose W handshake came before their AW handshake
+  int unsigned ready_stalls;  // responses that waited on a low ready
   bit last_aborted;  // the last access was cut short by reset
   longint unsigned request_cycle;  // cycle whose closing edge took the last request
   longint unsigned response_cycle;  // cycle in which the last response was raised
   time last_edge = -1;
 
-  // A second host on the same bus must not idle the outputs of the first.
+  // ENGINE
+  mailbox #(jt_axi_access) write_address_box;
+  mailbox #(jt_axi_access) write_data_box;
+  mailbox #(jt_axi_access) read_address_box;
+  jt_axi_access write_order[$];  // writes in AW order until their response is taken
+  jt_axi_access read_order[$];
+  jt_axi_access open_accesses[$];
+  int unsigned generation;
+  bit running;
+  bit write_response_open;  // BVALID shown and not yet taken
+  bit read_response_open;
+  int unsigned write_ready_stall;
+  int unsigned read_ready_stall;
+  bit last_awvalid;
+  bit last_arvalid;
+
+  // Only one host may drive a bus. A second one built without idling the outputs is left
+  // without a register model.
   function new(virtual jt_axi_if vif, bit drive_idle = 1);
     this.vif = vif;
-    if (drive_idle) reset_outputs();
+    write_address_box = new();
+    write_data_box = new();
+    read_address_box = new();
+    if (drive_idle) begin
+      reset_outputs();
+      regs = new();
+    end
   endfunction
 
   // HEADER LOOKUP
@@ -129,7 +167,17 @@ class jt_axi_host;
 
   function int unsigned pick_delay();
     if (!random_timing) return 0;
+    if ($urandom_range(0, 9) == 0) return $urandom_range(max_delay + 1, 3 * max_delay + 2);
     return ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(0, max_delay);
+  endfunction
+
+  function int unsigned pick_stall();
+    case ($urandom_range(0, 9))
+      0, 1, 2, 3: return 0;
+      4, 5, 6, 7: return $urandom_range(1, 3);
+      8: return $urandom_range(4, ready_stall_max);
+      default: return $urandom_range(ready_stall_max, 3 * ready_stall_max);
+    endcase
   endfunction
 
   function void reset_outputs();
@@ -169,66 +217,362 @@ class jt_axi_host;
     endcase
   endfunction
 
-  // Wait for ready on a request channel. Reset ends the wait with an abort.
-  task automatic wait_handshake(channel_e channel);
-    int unsigned cycles = 0;
+  function bit current(jt_axi_access access);
+    return vif.rst_n === 1'b1 && !access.aborted && access.generation == generation;
+  endfunction
+
+  function bit write_unanswered(jt_axi_access limit);
+    foreach (write_order[position]) begin
+      if (write_order[position] == limit) return 0;
+      if (!write_order[position].answered) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit read_unanswered(jt_axi_access limit);
+    foreach (read_order[position]) begin
+      if (read_order[position] == limit) return 0;
+      if (!read_order[position].answered) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic wait_gap(int unsigned cycles, jt_axi_access access);
+    repeat (cycles) begin
+      if (!current(access)) return;
+      @(posedge vif.clk);
+    end
+  endtask
+
+  // Offer one request until ready. Reset or an abort ends the offer.
+  task automatic offer(channel_e channel, jt_axi_access access);
+    int unsigned gap = (channel == CHANNEL_W) ? access.data_gap : access.address_gap;
+    wait_gap(gap, access);
+    if (!current(access)) return;
+    case (channel)
+      CHANNEL_AW: begin
+        if (write_unanswered(access)) second_writes++;
+        if (read_unanswered(null)) writes_beside_reads++;
+        vif.awvalid <= 1'b1;
+        vif.awaddr  <= access.addr;
+        vif.awprot  <= 3'($urandom);
+      end
+      CHANNEL_W: begin
+        vif.wvalid <= 1'b1;
+        vif.wdata  <= access.data;
+        vif.wstrb  <= access.strb;
+      end
+      default: begin
+        if (read_unanswered(access)) second_reads++;
+        if (write_unanswered(null)) reads_beside_writes++;
+        vif.arvalid <= 1'b1;
+        vif.araddr  <= access.addr;
+        vif.arprot  <= 3'($urandom);
+      end
+    endcase
     forever begin
-      tick();
-      if (vif.rst_n !== 1'b1) begin
-        last_aborted = 1;
-        break;
-      end
+      @(posedge vif.clk);
+      if (!current(access)) break;
       if (channel_ready(channel) === 1'b1) begin
-        request_cycle = vif.cycle;
-        break;
-      end
-      if (++cycles >= handshake_limit) begin
-        $error("jt_axi_host: no %s handshake in %0d cycles", channel.name(), handshake_limit);
-        errors++;
-        last_aborted = 1;
+        if (channel == CHANNEL_W) begin
+          access.data_cycle = vif.cycle;
+          access.data_taken = 1;
+        end else begin
+          access.address_cycle = vif.cycle;
+          access.address_taken = 1;
+        end
         break;
       end
     end
     channel_drop(channel);
   endtask
 
-  // Wait for a response valid and take it after the chosen back-pressure.
-  task automatic wait_response(bit is_read, int unsigned delay, int unsigned addr);
-    int unsigned shown = 0;
-    int unsigned waited = 0;
+  task automatic drive_channel(channel_e channel);
     forever begin
-      tick();
-      if (vif.rst_n !== 1'b1) begin
-        last_aborted = 1;
+      jt_axi_access access;
+      case (channel)
+        CHANNEL_AW: write_address_box.get(access);
+        CHANNEL_W:  write_data_box.get(access);
+        default:    read_address_box.get(access);
+      endcase
+      offer(channel, access);
+    end
+  endtask
+
+  // RESPONSES
+  function void finish(jt_axi_access access);
+    access.done = 1;
+    foreach (open_accesses[position]) begin
+      if (open_accesses[position] == access) begin
+        open_accesses.delete(position);
         break;
       end
-      if ((is_read ? vif.rvalid : vif.bvalid) === 1'b1) begin
-        if (shown == 0) response_cycle = vif.cycle;
-        if ((is_read ? vif.rready : vif.bready) === 1'b1) break;
-        if (++shown >= delay) begin
-          if (is_read) vif.rready <= 1'b1;
-          else vif.bready <= 1'b1;
+    end
+  endfunction
+
+  function void flush();
+    jt_axi_access access;
+    generation++;
+    foreach (open_accesses[position]) begin
+      open_accesses[position].aborted = 1;
+      open_accesses[position].done = 1;
+    end
+    open_accesses.delete();
+    write_order.delete();
+    read_order.delete();
+    while (write_address_box.try_get(access));
+    while (write_data_box.try_get(access));
+    while (read_address_box.try_get(access));
+    write_response_open = 0;
+    read_response_open = 0;
+  endfunction
+
+  function void fail(string message);
+    $error("jt_axi_host: %s", message);
+    errors++;
+  endfunction
+
+  // A write response belongs to the oldest write without one, and its effect is checked in the
+  // cycle it rises.
+  function void take_write_response();
+    if (vif.bvalid !== 1'b1) return;
+    if (!write_response_open) begin
+      write_response_open = 1;
+      if (vif.bready !== 1'b1) ready_stalls++;
+      if (write_order.size() == 0) fail($sformatf("write response in cycle %0d without a write", vif.cycle));
+      else begin
+        jt_axi_access access = write_order[0];
+        if (!access.address_taken || !access.data_taken)
+          fail($sformatf("write response in cycle %0d before the AW and W handshakes of the %s",
+                         vif.cycle, access.describe()));
+        if (access.data_cycle < access.address_cycle) data_first++;
+        access.response_cycle = vif.cycle;
+        access.resp = vif.bresp;
+        access.answered = 1;
+        if (regs != null) regs.write_response(access);
+      end
+    end
+    if (vif.bready === 1'b1) begin
+      write_response_open = 0;
+      if (write_order.size() != 0) finish(write_order.pop_front());
+      if (random_timing) write_ready_stall = pick_stall();
+    end
+  endfunction
+
+  function void take_read_response();
+    if (vif.rvalid !== 1'b1) return;
+    if (!read_response_open) begin
+      read_response_open = 1;
+      if (vif.rready !== 1'b1) ready_stalls++;
+      if (read_order.size() == 0) fail($sformatf("read response in cycle %0d without a read", vif.cycle));
+      else begin
+        jt_axi_access access = read_order[0];
+        if (!access.address_taken)
+          fail($sformatf("read response in cycle %0d before the AR handshake of the %s",
+                         vif.cycle, access.describe()));
+        access.response_cycle = vif.cycle;
+        access.resp = vif.rresp;
+        access.data = vif.rdata;
+        access.answered = 1;
+        if (regs != null) regs.read_response(access);
+      end
+    end
+    if (vif.rready === 1'b1) begin
+      read_response_open = 0;
+      if (read_order.size() != 0) finish(read_order.pop_front());
+      if (random_timing) read_ready_stall = pick_stall();
+    end
+  endfunction
+
+  // Ready for the next cycle. Random timing holds ready low for stretches, also before a
+  // response arrives, and fixed timing raises it in the cycle after the response.
+  function void drive_ready();
+    if (random_timing) begin
+      if (write_ready_stall > 0) write_ready_stall--;
+      else if (!write_response_open && $urandom_range(0, 15) == 0) write_ready_stall = pick_stall();
+      if (read_ready_stall > 0) read_ready_stall--;
+      else if (!read_response_open && $urandom_range(0, 15) == 0) read_ready_stall = pick_stall();
+      vif.bready <= (write_ready_stall == 0);
+      vif.rready <= (read_ready_stall == 0);
+    end else begin
+      vif.bready <= write_response_open;
+      vif.rready <= read_response_open;
+    end
+  endfunction
+
+  task automatic watch();
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst_n !== 1'b1) begin
+        flush();
+        if (regs != null) regs.reset();
+        vif.bready <= 1'b0;
+        vif.rready <= 1'b0;
+        last_awvalid = 0;
+        last_arvalid = 0;
+        continue;
+      end
+      if (regs != null) begin
+        regs.num_meters = num_meters;
+        regs.time_w = time_w;
+        regs.idle_gap = idle_gap;
+        if (regs.in_reset) regs.released(vif.released ? vif.release_cycle : vif.cycle);
+      end
+
+      // Rising AWVALID and ARVALID in one cycle
+      if (vif.awvalid === 1'b1 && vif.arvalid === 1'b1 && !last_awvalid && !last_arvalid)
+        same_cycle_offers++;
+      last_awvalid = vif.awvalid === 1'b1;
+      last_arvalid = vif.arvalid === 1'b1;
+
+      take_write_response();
+      take_read_response();
+      drive_ready();
+
+      foreach (open_accesses[position]) begin
+        if (++open_accesses[position].age > handshake_limit) begin
+          fail($sformatf("%s had no response in %0d cycles", open_accesses[position].describe(),
+                         handshake_limit));
+          flush();
+          break;
         end
-      end else if (++waited >= handshake_limit) begin
-        $error("jt_axi_host: no %s response at 0x%03h in %0d cycles", is_read ? "read" : "write",
-               addr, handshake_limit);
-        errors++;
-        last_aborted = 1;
-        break;
       end
     end
   endtask
 
+  task automatic start_engine();
+    if (running) return;
+    running = 1;
+    fork
+      drive_channel(CHANNEL_AW);
+      drive_channel(CHANNEL_W);
+      drive_channel(CHANNEL_AR);
+      watch();
+    join_none
+  endtask
+
+  // ISSUE
+  // Accesses leave each channel in the order they are issued. The caller stands just after an
+  // edge, so a gap of zero offers the request in the current cycle.
+  task automatic issue(jt_axi_access access);
+    start_engine();
+    access.generation = generation;
+    if (vif.rst_n !== 1'b1) begin
+      access.aborted = 1;
+      access.done = 1;
+      return;
+    end
+    open_accesses.push_back(access);
+    if (access.is_read) begin
+      read_order.push_back(access);
+      read_address_box.put(access);
+    end else begin
+      write_order.push_back(access);
+      write_address_box.put(access);
+      write_data_box.put(access);
+    end
+  endtask
+
+  function jt_axi_access make_write(int unsigned addr, bit [31:0] data, bit [3:0] strb);
+    jt_axi_access access = new();
+    int unsigned order = random_timing ? $urandom_range(0, 2) : 0;
+    access.is_read = 0;
+    access.addr = addr[11:0];
+    access.data = data;
+    access.strb = strb;
+    access.address_gap = pick_delay();
+    access.data_gap = access.address_gap;
+    if (order == 1) access.data_gap += 1 + pick_delay();
+    if (order == 2) access.address_gap += 1 + pick_delay();
+    return access;
+  endfunction
+
+  function jt_axi_access make_read(int unsigned addr);
+    jt_axi_access access = new();
+    access.is_read = 1;
+    access.addr = addr[11:0];
+    access.address_gap = pick_delay();
+    return access;
+  endfunction
+
+  // Start an access and return at once. wait_access() waits for its response.
+  task automatic start_write(int unsigned addr, bit [31:0] data, output jt_axi_access access,
+                             input bit [3:0] strb = 4'hf);
+    sync();
+    access = make_write(addr, data, strb);
+    issue(access);
+  endtask
+
+  task automatic start_read(int unsigned addr, output jt_axi_access access);
+    sync();
+    access = make_read(addr);
+    issue(access);
+  endtask
+
+  task automatic wait_access(jt_axi_access access);
+    wait (access.done);
+    last_edge = $time;
+  endtask
+
+  // Fixed timing starts from a quiet bus, so that its cycle counts hold.
+  task automatic wait_quiet();
+    while (open_accesses.size() != 0) tick();
+  endtask
+
+  // COMPANIONS
+  // A read beside a write, a refused write beside a read, or a second access of the same kind.
+  // A companion write is always one the register rules refuse, so it changes nothing.
+  function int unsigned random_offset(bit mapped_only);
+    int unsigned offset;
+    if (!mapped_only && $urandom_range(0, 4) == 0) begin
+      do offset = $urandom_range(0, 'hFFF); while (jt_axi_regs::mapped(offset));
+      return offset;
+    end
+    do offset = 4 * $urandom_range(0, 'hE0 / 4); while (!jt_axi_regs::mapped(offset));
+    return offset;
+  endfunction
+
+  function jt_axi_access make_companion(bit caller_reads, int unsigned caller_gap);
+    jt_axi_access access;
+    bit as_read = caller_reads ? $urandom_range(0, 1) : ($urandom_range(0, 9) < 7);
+    if (as_read) access = make_read(random_offset(0));
+    else begin
+      int unsigned offset = random_offset(0);
+      bit [3:0] strb = 4'hF;
+      if (jt_axi_regs::writable(offset)) do strb = 4'($urandom); while (strb == 4'hF);
+      access = make_write(offset, $urandom, strb);
+    end
+    if ($urandom_range(0, 1) == 0) begin
+      access.address_gap = caller_gap;
+      if (!as_read) access.data_gap = caller_gap;
+    end
+    access.companion = 1;
+    companions++;
+    return access;
+  endfunction
+
+  task automatic run_access(jt_axi_access access);
+    jt_axi_access companion;
+    bit companion_first = 0;
+    if (!random_timing) wait_quiet();
+    if (random_timing && $urandom_range(0, 99) < companion_percent) begin
+      companion = make_companion(access.is_read, access.address_gap);
+      companion_first = $urandom_range(0, 1);
+    end
+    if (companion != null && companion_first) issue(companion);
+    issue(access);
+    if (companion != null && !companion_first) issue(companion);
+    wait_access(access);
+    last_aborted = access.aborted;
+    if (access.aborted) return;
+    request_cycle  = access.request_cycle();
+    response_cycle = access.response_cycle;
+  endtask
+
   // WRITE
-  // Timing picks AW and W together, AW first or W first, then holds BREADY off.
   task automatic write(int unsigned addr, bit [31:0] data, output bit [1:0] resp,
                        input bit [3:0] strb = 4'hf);
-    int unsigned order = random_timing ? $urandom_range(0, 2) : 0;
-    int unsigned aw_delay = (order == 2) ? 1 + pick_delay() : 0;
-    int unsigned w_delay = (order == 1) ? 1 + pick_delay() : 0;
-    int unsigned b_delay = pick_delay();
-    bit early_ready = random_timing && b_delay == 0 && $urandom_range(0, 1) == 1;
-
+    jt_axi_access access;
     resp = 2'b11;
     last_aborted = 0;
     sync();
@@ -236,36 +580,16 @@ class jt_axi_host;
       last_aborted = 1;
       return;
     end
-    if (early_ready) vif.bready <= 1'b1;
-    fork
-      begin
-        repeat (aw_delay) tick();
-        vif.awvalid <= 1'b1;
-        vif.awaddr  <= addr[11:0];
-        vif.awprot  <= 3'($urandom);
-        wait_handshake(CHANNEL_AW);
-      end
-      begin
-        repeat (w_delay) tick();
-        vif.wvalid <= 1'b1;
-        vif.wdata  <= data;
-        vif.wstrb  <= strb;
-        wait_handshake(CHANNEL_W);
-      end
-    join
-
-    if (!last_aborted) wait_response(0, b_delay, addr);
-    vif.bready <= 1'b0;
+    access = make_write(addr, data, strb);
+    run_access(access);
     if (last_aborted) return;
-    resp = vif.bresp;
+    resp = access.resp;
     writes++;
   endtask
 
   // READ
   task automatic read(int unsigned addr, output bit [31:0] data, output bit [1:0] resp);
-    int unsigned r_delay = pick_delay();
-    bit early_ready = random_timing && r_delay == 0 && $urandom_range(0, 1) == 1;
-
+    jt_axi_access access;
     data = 'x;
     resp = 2'b11;
     last_aborted = 0;
@@ -274,19 +598,23 @@ class jt_axi_host;
       last_aborted = 1;
       return;
     end
-    if (early_ready) vif.rready <= 1'b1;
-    vif.arvalid <= 1'b1;
-    vif.araddr  <= addr[11:0];
-    vif.arprot  <= 3'($urandom);
-    wait_handshake(CHANNEL_AR);
-
-    if (!last_aborted) wait_response(1, r_delay, addr);
-    vif.rready <= 1'b0;
+    access = make_read(addr);
+    run_access(access);
     if (last_aborted) return;
-    data = vif.rdata;
-    resp = vif.rresp;
+    data = access.data;
+    resp = access.resp;
     reads++;
   endtask
+
+  function void report(string name);
+    $display("%s: host %0d writes, %0d reads, %0d companions, %0d second writes, %0d second reads",
+             name, writes, reads, companions, second_writes, second_reads);
+    $display("%s: host %0d reads beside writes, %0d writes beside reads, %0d same-cycle offers",
+             name, reads_beside_writes, writes_beside_reads, same_cycle_offers);
+    $display("%s: host %0d writes with W first, %0d responses waited on ready", name, data_first,
+             ready_stalls);
+    if (regs != null) regs.report(name);
+  endfunction
 
   // NAMED ACCESS
   task automatic write_reg(string name, bit [31:0] data, output bit [1:0] resp);

@@ -115,6 +115,39 @@ interface jt_axi_if #(
   a_r_after_request :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rvalid |-> ar_count > r_count);
 
+  // ONE WRITE AND ONE READ AT A TIME
+  // A request may be taken in the cycle the previous response is taken, never earlier.
+  a_one_write_address :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    awvalid && awready |-> aw_count <= b_count + (bvalid && bready));
+  a_one_write_data :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    wvalid && wready |-> w_count <= b_count + (bvalid && bready));
+  a_one_read :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    arvalid && arready |-> ar_count <= r_count + (rvalid && rready));
+
+  // EVERY REQUEST ANSWERED
+  // The specification gives no response latency, so the bound only catches a lost response.
+  localparam int unsigned RESPONSE_LIMIT = 1024;
+  int unsigned write_wait;
+  int unsigned read_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_wait <= 0;
+      read_wait  <= 0;
+    end else begin
+      write_wait <= (aw_count > b_count && w_count > b_count && !bvalid) ? write_wait + 1 : 0;
+      read_wait  <= (ar_count > r_count && !rvalid) ? read_wait + 1 : 0;
+    end
+  end
+
+  a_write_answered :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) write_wait < RESPONSE_LIMIT);
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) read_wait < RESPONSE_LIMIT);
+
   // RESPONSES HELD UNTIL TAKEN
   a_b_stable :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)

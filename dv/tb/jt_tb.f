@@ -1,5 +1,6 @@
 jt_tb_if.sv
 jt_axi_if.sv
+jt_axi_regs.sv
 jt_axi_host.sv
 jt_model.sv
 jt_model_check.sv

@@ -641,6 +641,7 @@ class jt_host_regs_access extends jt_host_test;
   // TIME
   task time_writes(ref bit [31:0] values[string]);
     bit [31:0] value;
+    jt_axi_access load;
 
     // Refused while metering is on, and the time base runs on.
     write_named("CONTROL", 1, JT_HOST_OKAY);
@@ -666,19 +667,20 @@ class jt_host_regs_access extends jt_host_test;
                env.test_name);
     end
 
-    // A read of another register beside a load
-    fork
-      write_named("TIME", 32'h0000_0100, JT_HOST_OKAY);
-      begin
-        bit [31:0] data;
-        bit [1:0] resp;
-        jt_axi_host reader = new(env.axi_vif, 0);
-        reader.random_timing = 0;
-        reader.read(host.reg_offset("ID"), data, resp);
-        check(resp === JT_HOST_OKAY && data == 32'h4A54434D, "ID read beside a TIME load");
-      end
-    join
-    time_origin_cycle = host.response_cycle;
+    // A read of another register offered in the cycle of the load
+    begin
+      jt_axi_access reader;
+      host.random_timing = 0;
+      host.start_write(host.reg_offset("TIME"), 32'h0000_0100, load);
+      host.start_read(host.reg_offset("ID"), reader);
+      host.wait_access(load);
+      host.wait_access(reader);
+      host.random_timing = 1;
+      check(load.resp === JT_HOST_OKAY, {"TIME load beside a read answered ", resp_name(load.resp)});
+      check(reader.resp === JT_HOST_OKAY && reader.data == 32'h4A54434D, $sformatf(
+            "ID read beside a TIME load gave 0x%08h", reader.data));
+    end
+    time_origin_cycle = load.response_cycle;
     time_origin_value = 32'h100;
     check_time("TIME after a load beside a read");
     same_register_race(values);
@@ -687,37 +689,38 @@ class jt_host_regs_access extends jt_host_test;
   // A read raised in the cycle of a write's response to the same register returns the old value,
   // and one raised later returns the new value.
   task same_register_race(ref bit [31:0] values[string]);
-    jt_axi_host reader = new(env.axi_vif, 0);
     int same_cycle = 0;
-    reader.random_timing = 0;
     for (int trial = 0; trial < 40; trial++) begin
       bit    [31:0] old_value = values["PROFILE_CBS"];
       bit    [31:0] new_value = $urandom_range(24'hFF_FFFF);
-      bit    [31:0] data;
-      bit    [ 1:0] resp;
+      jt_axi_access writer;
+      jt_axi_access reader;
       string        race;
       host.random_timing = 0;
       fork
         begin
           env.wait_cycles(trial % 4);
-          write_named("PROFILE_CBS", new_value, JT_HOST_OKAY);
+          host.start_write(host.reg_offset("PROFILE_CBS"), new_value, writer);
         end
         begin
           env.wait_cycles((trial / 4) % 5);
-          reader.read(host.reg_offset("PROFILE_CBS"), data, resp);
+          host.start_read(host.reg_offset("PROFILE_CBS"), reader);
         end
       join
+      host.wait_access(writer);
+      host.wait_access(reader);
+      check(writer.resp === JT_HOST_OKAY, {"PROFILE_CBS write answered ", resp_name(writer.resp)});
       values["PROFILE_CBS"] = new_value;
       race = $sformatf(
           "PROFILE_CBS read in cycle %0d, written in cycle %0d",
           reader.response_cycle,
-          host.response_cycle
+          writer.response_cycle
       );
-      if (reader.response_cycle <= host.response_cycle) begin
-        if (reader.response_cycle == host.response_cycle) same_cycle++;
-        check_value(race, data, old_value);
+      if (reader.response_cycle <= writer.response_cycle) begin
+        if (reader.response_cycle == writer.response_cycle) same_cycle++;
+        check_value(race, reader.data, old_value);
       end else begin
-        check_value(race, data, new_value);
+        check_value(race, reader.data, new_value);
       end
     end
     host.random_timing = 1;
@@ -1429,10 +1432,11 @@ class jt_host_init_under_traffic extends jt_host_test;
     super.new(env);
   endfunction
 
-  // Snapshot and counter readback of one meter compared with zero, independently of the model.
+  // Snapshot readback of one meter compared with zero, and its counters with zero and the model.
   task check_zero(int meter);
     bit [31:0] command_time;
     bit [31:0] snap_time;
+    jt_host_event event_item;
     string zero_names[$] = '{
         "SNAP_MODE",
         "SNAP_CIR",
@@ -1444,25 +1448,20 @@ class jt_host_init_under_traffic extends jt_host_test;
         "SNAP_EXCESS_LO",
         "SNAP_EXCESS_HI"
     };
-    string count_names[$] = '{
-        "COUNT_GREEN_PACKETS",
-        "COUNT_GREEN_BYTES_LO",
-        "COUNT_GREEN_BYTES_HI",
-        "COUNT_YELLOW_PACKETS",
-        "COUNT_YELLOW_BYTES_LO",
-        "COUNT_YELLOW_BYTES_HI",
-        "COUNT_RED_PACKETS",
-        "COUNT_RED_BYTES_LO",
-        "COUNT_RED_BYTES_HI"
-    };
     host.run_command(host.const_value("JT_CMD_SNAPSHOT"), meter);
     foreach (zero_names[position]) read_named(zero_names[position], 0);
     read_value("COMMAND_TIME", command_time);
     read_value("SNAP_TIME", snap_time);
     check(snap_time == command_time, $sformatf(
           "meter %0d SNAP_TIME 0x%0h, COMMAND_TIME 0x%0h", meter, snap_time, command_time));
-    host.run_command(host.const_value("JT_CMD_COUNT_READ"), meter);
-    foreach (count_names[position]) read_named(count_names[position], 0);
+    count_meter(meter, 0, event_item);
+    if (event_item == null) return;
+    foreach (event_item.packets[color]) begin
+      check_value($sformatf("meter %0d color %0d packets after init", meter, color),
+                  event_item.packets[color], 0);
+      check_value($sformatf("meter %0d color %0d bytes after init", meter, color),
+                  event_item.bytes[color], 0);
+    end
   endtask
 
   task run();
@@ -1697,6 +1696,322 @@ class jt_host_under_traffic extends jt_host_test;
   endtask
 endclass
 
+// CONCURRENT ACCESSES
+// Overlapping reads and writes of the host-owned registers under traffic. The host register
+// model checks every response, and the scoreboard checks the traffic they meet.
+class jt_host_concurrent extends jt_host_test;
+  int unsigned writable_offsets[$];
+
+  function new(jt_env env);
+    super.new(env);
+  endfunction
+
+  function bit [31:0] random_value(int unsigned offset);
+    int unsigned opcodes[$] = '{0, 1, 4, 7, 9, 15};
+    case (offset)
+      'h008: return $urandom_range(0, 3) == 0 ? 32'($urandom) : 32'($urandom_range(0, 1));
+      'h010: return $urandom_range(0, 5) == 0 ? num_meters + $urandom_range(1, 9) : $urandom_range(num_meters, 1);
+      'h014: return $urandom_range(0, 5) == 0 ? interval_max + 1 : $urandom_range(interval_max, 0);
+      'h020: begin
+        int unsigned meter = $urandom_range(0, 7) == 0 ? num_meters : $urandom_range(num_meters - 1);
+        return (32'(opcodes[$urandom_range(opcodes.size() - 1)]) << 16) | meter;
+      end
+      'h040: return $urandom_range(0, 3) == 0 ? 32'($urandom) : (32'($urandom) & 32'h003F_2A1F);
+      'h044, 'h048: return $urandom_range(0, 3) == 0 ? 32'($urandom) : (32'($urandom) & 32'h1F03_FFFF);
+      default: return $urandom_range(0, 3) == 0 ? 32'($urandom) : (32'($urandom) & 32'h00FF_FFFF);
+    endcase
+  endfunction
+
+  function int unsigned random_register();
+    int unsigned readable[$] = '{'h000, 'h004, 'h00C, 'h018, 'h01C, 'h024, 'h080, 'h094, 'h0A4, 'h0C4};
+    if ($urandom_range(0, 2) == 0) return readable[$urandom_range(readable.size() - 1)];
+    return writable_offsets[$urandom_range(writable_offsets.size() - 1)];
+  endfunction
+
+  // Start a read or a write with the gaps of random timing, or with the given address gap.
+  task start_one(bit is_read, int unsigned offset, int gap, output jt_axi_access access);
+    if (is_read) host.start_read(offset, access);
+    else host.start_write(offset, random_value(offset), access);
+    if (gap >= 0) begin
+      access.address_gap = gap;
+      access.data_gap = gap;
+    end
+  endtask
+
+  task run();
+    jt_axi_access accesses[$];
+    int meters[$];
+    int same_register = 0;
+
+    writable_offsets = '{'h008, 'h010, 'h014, 'h020, 'h040, 'h044, 'h048, 'h04C, 'h050};
+    quiet_traffic();
+    env.bring_up();
+    env.drv.out_of_range_percent = 2;
+    env.drv.enabled = 1;
+    host.random_timing = 1;
+    host.companion_percent = 50;
+
+    for (int trial = 0; trial < 400; trial++) begin
+      jt_axi_access access;
+      int unsigned offset = random_register();
+      if (trial % 50 == 0) env.holder.set_mode(jt_hold_mode_e'($urandom_range(2)));
+      accesses.delete();
+      case (trial % 6)
+        // A second write while the first is pending
+        0: begin
+          start_one(0, writable_offsets[$urandom_range(writable_offsets.size() - 1)], -1, access);
+          accesses.push_back(access);
+          start_one(0, random_register(), -1, access);
+          accesses.push_back(access);
+        end
+        // A read and a write of one register offered in one cycle
+        1: begin
+          offset = writable_offsets[$urandom_range(writable_offsets.size() - 1)];
+          start_one(0, offset, 0, access);
+          accesses.push_back(access);
+          start_one(1, offset, 0, access);
+          accesses.push_back(access);
+          same_register++;
+        end
+        // A write while a read is pending, and the reverse
+        2, 3: begin
+          bit read_first = (trial % 6 == 2);
+          start_one(read_first, offset, -1, access);
+          accesses.push_back(access);
+          env.wait_cycles($urandom_range(0, 3));
+          start_one(!read_first, random_register(), -1, access);
+          accesses.push_back(access);
+        end
+        // Two reads
+        4: begin
+          start_one(1, offset, -1, access);
+          accesses.push_back(access);
+          start_one(1, random_register(), -1, access);
+          accesses.push_back(access);
+        end
+        // Four at once
+        default: begin
+          for (int position = 0; position < 4; position++) begin
+            start_one(position % 2, random_register(), -1, access);
+            accesses.push_back(access);
+          end
+        end
+      endcase
+      foreach (accesses[position]) host.wait_access(accesses[position]);
+      if ($urandom_range(0, 3) == 0) env.wait_cycles($urandom_range(0, 20));
+    end
+
+    // Writes and reads of TIME with metering off and no traffic
+    env.drv.enabled = 0;
+    env.holder.set_mode(JT_HOLD_OFF);
+    env.drain();
+    env.set_enable(0);
+    for (int trial = 0; trial < 40; trial++) begin
+      jt_axi_access access;
+      start_one($urandom_range(0, 1), 'h018, -1, access);
+      accesses.push_back(access);
+      if (trial % 3 == 0) begin
+        host.start_write('h018, $urandom & time_mask, access);
+        accesses.push_back(access);
+      end
+      foreach (accesses[position]) host.wait_access(accesses[position]);
+      accesses.delete();
+    end
+
+    // The loads may have made a sweep late before the init brought every meter current.
+    init_table();
+    write_named("STATUS", 32'h4, JT_HOST_OKAY);
+
+    host.report(env.test_name);
+    check(host.regs.errors == 0, $sformatf("%0d register model errors", host.regs.errors));
+    check(host.second_writes > 0, "no write was offered while another was pending");
+    check(host.second_reads > 0, "no read was offered while another was pending");
+    check(host.reads_beside_writes > 0, "no read was offered while a write was pending");
+    check(host.writes_beside_reads > 0, "no write was offered while a read was pending");
+    check(host.same_cycle_offers > 0, "no read and write were offered in one cycle");
+    check(host.data_first > 0, "no write data came before its address");
+    check(host.ready_stalls > 0, "no response waited on a low ready");
+    check(host.regs.exact_reads > 100, "too few reads predicted by the register model");
+    env.check_all_meters();
+    env.check_late_clear();
+  endtask
+endclass
+
+// LATE AGAINST ITS CLEAR
+// A load of TIME just below a meter's update time makes the meter's next state op see an elapsed
+// time close to the wrap, which is late, for the next few hundred clocks. Every other meter
+// was updated earlier, so it sees a small elapsed time and stays on time.
+class jt_host_late_race extends jt_host_test;
+  localparam int unsigned BACKSTEP = 200;
+  int meter;
+  bit [31:0] load_value;
+  longint unsigned load_cycle;
+  int visible_low;  // LATE is first seen this many cycles after the op, within low to high
+  int visible_high;
+  int command_lag_low;  // op cycle less the cycle the command response rises
+  int command_lag_high;
+
+  function new(jt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned cycle_of_time(bit [31:0] value);
+    return load_cycle + ((value - load_value) & time_mask);
+  endfunction
+
+  // Bring the meter current, clear LATE and move the time base back behind the meter.
+  task prepare(int trial);
+    bit [31:0] update_time;
+    bit [31:0] status;
+    env.wait_cycles(BACKSTEP + 50);
+    host.run_command(host.const_value("JT_CMD_SNAPSHOT"), meter);
+    read_value("COMMAND_TIME", update_time);
+    write_named("STATUS", 32'h4, JT_HOST_OKAY);
+    read_status(status);
+    check(status[2] == 0, $sformatf("trial %0d: LATE still set after the clear with no late op",
+                                    trial));
+    load_value = (update_time - BACKSTEP) & time_mask;
+    write_named("TIME", load_value, JT_HOST_OKAY);
+    load_cycle = host.response_cycle;
+  endtask
+
+  // The snapshot command, with STATUS reads from the given cycle on
+  task measure(int trial, int unsigned delay);
+    jt_axi_access command_write;
+    jt_axi_access reads[$];
+    bit [31:0] op_time;
+    longint unsigned op_cycle;
+    host.start_write(host.reg_offset("COMMAND"),
+                     command_word(host.const_value("JT_CMD_SNAPSHOT"), meter), command_write);
+    env.wait_cycles(delay);
+    host.mark_edge();
+    for (int position = 0; position < 6; position++) begin
+      jt_axi_access reader;
+      host.start_read(host.reg_offset("STATUS"), reader);
+      host.wait_access(reader);
+      reads.push_back(reader);
+    end
+    host.wait_access(command_write);
+    check(command_write.resp === JT_HOST_OKAY, "snapshot refused");
+    host.wait_command_done();
+    read_value("COMMAND_TIME", op_time);
+    op_cycle = cycle_of_time(op_time);
+    update_lag(int'(op_cycle) - int'(command_write.response_cycle));
+    foreach (reads[position]) begin
+      int relative = int'(reads[position].response_cycle - 1) - int'(op_cycle);
+      if (reads[position].data[2]) visible_high = (relative < visible_high) ? relative : visible_high;
+      else visible_low = (relative + 1 > visible_low) ? relative + 1 : visible_low;
+    end
+  endtask
+
+  function void update_lag(int lag);
+    if (lag < command_lag_low) command_lag_low = lag;
+    if (lag > command_lag_high) command_lag_high = lag;
+  endfunction
+
+  // The STATUS clear offered while the snapshot command is pending. Returns the response cycle
+  // of the clear less the first cycle LATE shows.
+  task race(int trial, int unsigned delay, output int offset, output bit late);
+    jt_axi_access command_write;
+    jt_axi_access clear;
+    bit [31:0] op_time;
+    bit [31:0] status;
+    longint unsigned op_cycle;
+    host.start_write(host.reg_offset("COMMAND"),
+                     command_word(host.const_value("JT_CMD_SNAPSHOT"), meter), command_write);
+    env.wait_cycles(delay);
+    host.mark_edge();
+    host.start_write(host.reg_offset("STATUS"), 32'h4, clear);
+    host.wait_access(command_write);
+    host.wait_access(clear);
+    check(command_write.resp === JT_HOST_OKAY, "snapshot refused");
+    check(clear.resp === JT_HOST_OKAY, "STATUS clear refused");
+    host.wait_command_done();
+    read_value("COMMAND_TIME", op_time);
+    op_cycle = cycle_of_time(op_time);
+    update_lag(int'(op_cycle) - int'(command_write.response_cycle));
+    read_status(status);
+    late = status[2];
+    offset = int'(clear.response_cycle) - int'(op_cycle + visible_high);
+  endtask
+
+  task run();
+    int offsets_seen[int];
+    int trials = 0;
+    int delay;
+    jt_profile profile;
+    jt_host_event event_item;
+
+    meter = 9 % num_meters;
+    quiet_traffic();
+    env.bring_up();
+    host.random_timing = 0;
+    profile = profile_of(JT_MODE_SRTCM, 24'hFF_FFFF, 24'hFF_FFFF, 1, 0, 0, 0);
+    commit_meter(meter, profile, 1, event_item);
+    host.random_timing = 0;
+    visible_low = -1000;
+    visible_high = 1000;
+    command_lag_low = 1000;
+    command_lag_high = -1000;
+
+    // FIRST CYCLE LATE SHOWS
+    // Reads without a clear place the cycle LATE first shows against the op's timestamp.
+    for (int trial = 0; trial < 12; trial++) begin
+      prepare(trial);
+      measure(trial, trial % 6);
+    end
+    $display("%s: LATE first shows %0d to %0d cycles after the op, op %0d to %0d cycles after the command response",
+             env.test_name, visible_low, visible_high, command_lag_low, command_lag_high);
+    check(visible_low == visible_high, $sformatf(
+          "the first cycle LATE shows is not fixed, %0d to %0d cycles after the op", visible_low,
+          visible_high));
+
+    // CLEAR AGAINST THE LATE OP
+    // The clear must leave LATE set when its response rises no later than the first cycle LATE
+    // shows, which is the edge where the late op sets it, and clear it when it rises later.
+    delay = 0;
+    for (int trial = 0; trial < 40; trial++) begin
+      int offset;
+      bit late;
+      int aim = (trial % 4 == 0) ? 0 : (trial % 4 == 1) ? -1 : (trial % 4 == 2) ? 1 : (trial % 7) - 3;
+      prepare(trial);
+      race(trial, delay, offset, late);
+      trials++;
+      offsets_seen[offset] = offsets_seen.exists(offset) ? offsets_seen[offset] + 1 : 1;
+      check(late == (offset <= 0), $sformatf(
+            "clear response %0d cycles after LATE first shows left LATE %s", offset,
+            late ? "set" : "clear"));
+      $display("%s: trial %0d clear %0d cycles from the late op's edge, LATE %0d", env.test_name,
+               trial, offset, late);
+      delay = delay + aim - offset;
+      if (delay < 0) delay = 0;
+      if (delay > 40) delay = 40;
+    end
+    foreach (offsets_seen[offset])
+      $display("%s: %0d clears %0d cycles from the late op's edge", env.test_name,
+               offsets_seen[offset], offset);
+    check(offsets_seen.exists(0) && offsets_seen[0] >= 3, "fewer than three clears on the edge of the late op");
+    check(offsets_seen.exists(-1) && offsets_seen.exists(1), "no clear one cycle either side of the late op");
+
+    // ORDINARY CLEAR
+    begin
+      bit [31:0] status;
+      prepare(100);
+      host.run_command(host.const_value("JT_CMD_SNAPSHOT"), meter);
+      read_status(status);
+      check(status[2] == 1, "LATE not set by a late snapshot");
+      write_named("STATUS", 32'h4, JT_HOST_OKAY);
+      read_status(status);
+      check(status[2] == 0, "LATE still set after a clear");
+    end
+
+    // The model does not follow the time loads, so the table starts again from init.
+    init_table();
+    host.random_timing = 1;
+    host.report(env.test_name);
+  endtask
+endclass
+
 function automatic jt_test_base jt_host_test_create(string name, jt_env env);
   jt_host_regs_access regs_access;
   jt_host_commands_refused commands_refused;
@@ -1706,6 +2021,8 @@ function automatic jt_test_base jt_host_test_create(string name, jt_env env);
   jt_host_init_under_traffic init_under_traffic;
   jt_host_reset_mid_traffic reset_mid_traffic;
   jt_host_under_traffic host_under_traffic;
+  jt_host_concurrent concurrent;
+  jt_host_late_race late_race;
   case (name)
     "regs_access": begin
       regs_access = new(env);
@@ -1738,6 +2055,14 @@ function automatic jt_test_base jt_host_test_create(string name, jt_env env);
     "host_under_traffic": begin
       host_under_traffic = new(env);
       return host_under_traffic;
+    end
+    "host_concurrent": begin
+      concurrent = new(env);
+      return concurrent;
+    end
+    "late_race": begin
+      late_race = new(env);
+      return late_race;
     end
     default: return null;
   endcase
