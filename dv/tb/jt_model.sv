@@ -344,4 +344,11 @@ class jt_model;
       end
     end
   endfunction
+
+  // Counter values loaded into the design behind the host port, with no op of the meter pending.
+  function void preload_counts(int meter, bit [31:0] packets[3], bit [39:0] bytes[3]);
+    jt_meter_state state = this.state(meter);
+    state.packets = packets;
+    state.bytes   = bytes;
+  endfunction
 endclass

@@ -78,12 +78,93 @@ module tb #(
       $fatal(1, "watchdog: the test did not finish within %0d cycles", watchdog_limit);
   end
 
+  // BACKDOOR
+  // A request is served by the processes below, which alone may name the design hierarchy. The
+  // 1,024-meter build keeps counter rows in 16 banks of four 64-bit macros, the small build in
+  // flops that only a force can reach.
+  int           backdoor_meter;
+  logic [255:0] backdoor_row;
+  bit           backdoor_written;
+  logic [ 31:0] backdoor_error_count;
+  event         backdoor_row_request;
+  event         backdoor_error_request;
+  event         backdoor_error_done;
+
+  if (NUM_METERS == 1024) begin : g_row_backdoor
+    for (genvar bank = 0; bank < 16; bank++) begin : g_bank
+      for (genvar column = 0; column < 4; column++) begin : g_column
+        always @(backdoor_row_request) begin
+          if (backdoor_meter[9:6] == bank) begin
+            dut.u_mem.u_count_ram.g_macros.g_bank[bank].g_column[column].u_macro.memory[
+                backdoor_meter[5:0]] <= backdoor_row[64*column+:64];
+            backdoor_written = 1;
+          end
+        end
+      end
+    end
+  end else if (NUM_METERS == 16) begin : g_row_backdoor
+    for (genvar meter = 0; meter < 16; meter++) begin : g_meter
+      always @(backdoor_row_request) begin
+        if (backdoor_meter == meter) begin
+          force dut.u_mem.u_count_ram.g_flops.memory[meter] = backdoor_row[215:0];
+          backdoor_written = 1;
+          @(negedge clk);
+          release dut.u_mem.u_count_ram.g_flops.memory[meter];
+        end
+      end
+    end
+  end
+
+  // The sequential counter shadow of the bound checker starts from zero after init, so it must
+  // take the same row. Where the simulator refuses a write to it from here, the two assertions
+  // built on it are stopped for the rest of the run instead.
+  always @(backdoor_row_request) begin
+`ifdef VERILATOR
+    dut.u_formal_props_checker.counts[backdoor_meter] = jt_pkg::count_row_t'(backdoor_row[215:0]);
+`else
+    $assertkill(0, dut.u_formal_props_checker.a_counts_written);
+    $assertkill(0, dut.u_formal_props_checker.a_counts_read);
+`endif
+  end
+
+  // The count is forced for one clock. The step assertion would see the jump, so its attempts
+  // are killed until the forced value is its own past.
+  always @(backdoor_error_request) begin
+    $assertkill(0, dut.u_csr.u_csr_checker.a_error_step);
+    force dut.u_csr.error_count = backdoor_error_count;
+    @(posedge clk);
+    @(negedge clk);
+    release dut.u_csr.error_count;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, dut.u_csr.u_csr_checker.a_error_step);
+    ->backdoor_error_done;
+  end
+
+  class jt_tb_backdoor extends jt_backdoor;
+    task write_count_row(int meter, bit [215:0] row, output bit written);
+      backdoor_meter = meter;
+      backdoor_row = 256'(row);
+      backdoor_written = 0;
+      ->backdoor_row_request;
+      repeat (2) @(negedge clk);
+      written = backdoor_written;
+    endtask
+
+    task force_error_count(bit [31:0] value);
+      backdoor_error_count = value;
+      ->backdoor_error_request;
+      @(backdoor_error_done);
+    endtask
+  endclass
+
   // TEST SELECTION
   initial begin
-    jt_env       env;
-    jt_test_base test;
-    string       name;
-    int          errors;
+    jt_env         env;
+    jt_test_base   test;
+    jt_tb_backdoor backdoor;
+    string         name;
+    int            errors;
 
     // Reset is asserted by a falling edge before the first clock, so that a random start state
     // is cleared as the asynchronous reset would clear it.
@@ -94,6 +175,8 @@ module tb #(
     axi_if.rst_n = 0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     env = new(tb_if, axi_if, NUM_METERS, TIME_W, IDLE_GAP);
+    backdoor = new();
+    jt_backdoor::handle = backdoor;
     env.test_name = name;
     test = jt_test_create(name, env);
     if (test == null) test = jt_host_test_create(name, env);

@@ -10,6 +10,22 @@ function automatic void jt_rate_from_bytes(real bytes_per_clock, output int unsi
   if (mant > 262143) mant = 262143;
 endfunction
 
+// BACKDOOR
+// The testbench top supplies the handle, because only module code can reach the design hierarchy
+// in every simulator. A counter row holds the three colors, each as packets above bytes.
+virtual class jt_backdoor;
+  static jt_backdoor handle;
+
+  pure virtual task write_count_row(int meter, bit [215:0] row, output bit written);
+  pure virtual task force_error_count(bit [31:0] value);
+
+  static function bit [215:0] count_row(bit [31:0] packets[3], bit [39:0] bytes[3]);
+    bit [215:0] row;
+    foreach (packets[color]) row[72*color+:72] = {packets[color], bytes[color]};
+    return row;
+  endfunction
+endclass
+
 virtual class jt_top_test extends jt_test_base;
   function new(jt_env env);
     super.new(env);
@@ -157,7 +173,12 @@ class jt_test_random extends jt_top_test;
       end else begin
         env.write_register("SWEEP_INTERVAL", $urandom_range(env.sweep_interval_max, 1));
       end
-      env.wait_cycles($urandom_range(2000, 200));
+      env.wait_cycles($urandom_range(1000, 100));
+
+      // Counter reads of hot meters, with and without clear
+      env.read_counters(env.drv.hot_meters[$urandom_range(env.drv.hot_meters.size()-1)],
+                        round % 2);
+      env.wait_cycles($urandom_range(1000, 100));
     end
     env.drv.enabled = 0;
     finish_checks();
@@ -391,7 +412,7 @@ class jt_test_sweep_equivalence extends jt_top_test;
   endfunction
 
   task run_phase(int unsigned interval, int unsigned seed, jt_profile profiles[],
-                 output jt_packet_record log[$], output bit [31:0] counts[][6]);
+                 output jt_packet_record log[$], output bit [39:0] counts[][6]);
     env.bring_up(interval);
     env.sb.keep_log = 1;
     env.sb.log.delete();
@@ -412,7 +433,7 @@ class jt_test_sweep_equivalence extends jt_top_test;
       env.read_counters(meter, 0);
       foreach (env.last_event.packets[color]) begin
         counts[meter][color]   = env.last_event.packets[color];
-        counts[meter][color+3] = env.last_event.bytes[color][31:0];
+        counts[meter][color+3] = env.last_event.bytes[color];
       end
       env.snapshot_meter(meter);
     end
@@ -425,8 +446,8 @@ class jt_test_sweep_equivalence extends jt_top_test;
     jt_profile profiles[] = new[8];
     jt_packet_record first[$];
     jt_packet_record second[$];
-    bit [31:0] first_counts[][6];
-    bit [31:0] second_counts[][6];
+    bit [39:0] first_counts[][6];
+    bit [39:0] second_counts[][6];
     int unsigned seed = $urandom();
     foreach (profiles[meter]) profiles[meter] = busy_profile(meter % 3, meter[1], meter[2]);
 
@@ -817,6 +838,231 @@ class jt_test_init_traffic extends jt_top_test;
   endtask
 endclass
 
+// COUNTER WRAP
+class jt_test_count_wrap extends jt_top_test;
+  int        meters         [$];
+  bit [31:0] loaded_packets [4] [3];
+  bit [39:0] loaded_bytes   [4] [3];
+
+  function new(jt_env env);
+    super.new(env);
+  endfunction
+
+  // Rows are loaded with no op of the meters in flight, in the design and in the model at once.
+  task preload(int round);
+    env.drv.enabled = 0;
+    env.drain();
+    env.wait_cycles(100);
+    if (!env.sb.idle()) env.fail("counters loaded with ops still pending");
+    foreach (meters[position]) begin
+      bit [31:0] packets[3];
+      bit [39:0] bytes  [3];
+      bit        written;
+      foreach (packets[color]) begin
+        case (round % 3)
+          0: begin
+            packets[color] = 32'hFFFF_FFFF - $urandom_range(3);
+            bytes[color]   = 40'hFF_FFFF_FFFF - $urandom_range(2000);
+          end
+          1: begin
+            packets[color] = '1;
+            bytes[color]   = '1;
+          end
+          default: begin
+            packets[color] = $urandom();
+            bytes[color]   = {8'($urandom()), 32'($urandom())};
+          end
+        endcase
+        loaded_packets[position][color] = packets[color];
+        loaded_bytes[position][color]   = bytes[color];
+      end
+      jt_backdoor::handle.write_count_row(meters[position], jt_backdoor::count_row(packets, bytes),
+                                          written);
+      if (!written) begin
+        env.fail("the counter memory of this build cannot be loaded");
+        return;
+      end
+      env.model.preload_counts(meters[position], packets, bytes);
+    end
+    foreach (meters[position]) env.read_counters(meters[position], 0);
+  endtask
+
+  // Every color must have crossed the wrap of its packet and byte counts in some meter.
+  task check_wrapped(int skip_position);
+    int packets_wrapped[3];
+    int bytes_wrapped  [3];
+    foreach (meters[position]) begin
+      jt_meter_state state = env.model.state(meters[position]);
+      if (position == skip_position) continue;
+      foreach (packets_wrapped[color]) begin
+        if (state.packets[color] < loaded_packets[position][color]) packets_wrapped[color]++;
+        if (state.bytes[color] < loaded_bytes[position][color]) bytes_wrapped[color]++;
+      end
+    end
+    $display("%s: wrapped packet counts %0d/%0d/%0d, byte counts %0d/%0d/%0d", env.test_name,
+             packets_wrapped[0], packets_wrapped[1], packets_wrapped[2], bytes_wrapped[0],
+             bytes_wrapped[1], bytes_wrapped[2]);
+    foreach (packets_wrapped[color])
+      if (packets_wrapped[color] == 0 || bytes_wrapped[color] == 0)
+        env.fail($sformatf(
+                 "color %0d wrapped %0d packet and %0d byte counts",
+                 color,
+                 packets_wrapped[color],
+                 bytes_wrapped[color]
+                 ));
+  endtask
+
+  task run();
+    env.bring_up();
+    while (meters.size() < 4) begin
+      int index = (meters.size() == 0) ? env.num_meters - 1 : $urandom_range(env.num_meters - 1);
+      if (index inside {meters}) continue;
+      meters.push_back(index);
+      env.configure_meter(index, busy_profile(meters.size() % 3, $urandom_range(1),
+                                              $urandom_range(1)), 1);
+    end
+    env.set_enable(1);
+    env.drv.hot_meters = meters;
+    env.drv.hot_percent = 100;
+    env.drv.out_of_range_percent = 0;
+    env.drv.load_percent = 80;
+    env.holder.set_mode(JT_HOLD_SINGLE);
+
+    for (int round = 0; round < 6; round++) begin
+      int cleared = -1;
+      preload(round);
+      env.drv.enabled = 1;
+
+      // A clear at the top of every count, racing the first packets.
+      if (round % 3 == 1) begin
+        cleared = 0;
+        env.read_counters(meters[cleared], 1);
+      end
+
+      // Plain reads under traffic, across the wrap
+      for (int read = 0; read < 6; read++) begin
+        env.wait_cycles($urandom_range(600, 200));
+        env.read_counters(meters[$urandom_range(meters.size() - 1)], 0);
+      end
+      env.drv.enabled = 0;
+      env.drain();
+      if (round % 3 != 2) check_wrapped(cleared);
+
+      // Read-and-clear under traffic, then the counts that follow it
+      env.drv.enabled = 1;
+      foreach (meters[position]) begin
+        env.wait_cycles($urandom_range(200, 10));
+        env.read_counters(meters[position], 1);
+      end
+      env.wait_cycles(300);
+      env.read_counters(meters[$urandom_range(meters.size() - 1)], 0);
+    end
+    env.drv.enabled = 0;
+    finish_checks();
+    expect_colors("count_wrap");
+  endtask
+endclass
+
+// ERROR COUNT SATURATION
+class jt_test_error_saturate extends jt_top_test;
+  function new(jt_env env);
+    super.new(env);
+  endfunction
+
+  // Metering stays on, so every descriptor taken as a pass op is out of range.
+  function longint unsigned out_of_range_taken();
+    return env.mon.taken - env.mon.taken_metered;
+  endfunction
+
+  static function bit [31:0] saturated(longint unsigned count);
+    return (count > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(count);
+  endfunction
+
+  task expect_count(bit [31:0] expected, string when);
+    bit [31:0] count;
+    env.read_register("ERROR_COUNT", count);
+    if (count != expected)
+      env.fail($sformatf("ERROR_COUNT %h %s, expected %h", count, when, expected));
+  endtask
+
+  task quiet();
+    env.drv.enabled = 0;
+    env.drain();
+    env.wait_cycles(20);
+  endtask
+
+  task run();
+    bit [31:0] start = 32'hFFFF_FFFB;
+    int limit = env.num_meters / 2;
+    longint unsigned base;
+    bit [31:0] expected;
+    int steps = 0;
+
+    env.bring_up();
+    env.configure_meter(0, busy_profile(0, 0, 0), 1);
+    env.write_register("METER_LIMIT", limit);
+    env.set_enable(1);
+    env.drv.index_limit = limit;
+    env.drv.hot_meters = '{0};
+    env.drv.out_of_range_percent = 100;
+    env.drv.load_percent = 5;
+    env.holder.set_mode(JT_HOLD_SINGLE);
+
+    // Close to the top, at a quiet point
+    quiet();
+    jt_backdoor::handle.force_error_count(start);
+    env.mon.error_count = start;
+    base = out_of_range_taken();
+    expect_count(start, "after the force");
+
+    // One descriptor at a time up to the top
+    expected = start;
+    while (expected != 32'hFFFF_FFFF && steps < 10) begin
+      longint unsigned taken = env.mon.taken;
+      env.drv.enabled = 1;
+      wait (env.mon.taken != taken);
+      quiet();
+      expected = saturated(longint'(start) + out_of_range_taken() - base);
+      expect_count(expected, $sformatf("after %0d errors", out_of_range_taken() - base));
+      $display("%s: %0d errors after the force, ERROR_COUNT expected %h", env.test_name,
+               out_of_range_taken() - base, expected);
+      steps++;
+    end
+    if (expected != 32'hFFFF_FFFF) env.fail("the count never reached the top");
+
+    // Further errors leave it at the top, read under traffic and after
+    env.drv.load_percent = 40;
+    env.drv.enabled = 1;
+    for (int read = 0; read < 10; read++) begin
+      env.wait_cycles($urandom_range(100, 10));
+      expect_count(32'hFFFF_FFFF, "under errors at the top");
+    end
+    quiet();
+    expect_count(32'hFFFF_FFFF, $sformatf("after %0d errors", out_of_range_taken() - base));
+    if (out_of_range_taken() - base < 100)
+      env.fail($sformatf("only %0d errors were sent", out_of_range_taken() - base));
+
+    // A write clears it whatever the data
+    env.write_register("ERROR_COUNT", 32'hFFFF_FFFF);
+    expect_count(0, "after the clear");
+    base = out_of_range_taken();
+    env.drv.load_percent = 10;
+    env.run_traffic($urandom_range(600, 200));
+    quiet();
+    expect_count(saturated(out_of_range_taken() - base), "after errors since the clear");
+
+    // A clear under errors, checked against the monitor's count
+    env.drv.load_percent = 60;
+    env.drv.enabled = 1;
+    env.wait_cycles($urandom_range(300, 50));
+    env.write_register("ERROR_COUNT", $urandom());
+    env.wait_cycles($urandom_range(300, 50));
+    quiet();
+    env.check_error_count();
+    finish_checks();
+  endtask
+endclass
+
 function automatic jt_test_base jt_test_create(string name, jt_env env);
   case (name)
     "smoke": begin
@@ -881,6 +1127,14 @@ function automatic jt_test_base jt_test_create(string name, jt_env env);
     end
     "init_traffic": begin
       jt_test_init_traffic test = new(env);
+      return test;
+    end
+    "count_wrap": begin
+      jt_test_count_wrap test = new(env);
+      return test;
+    end
+    "error_saturate": begin
+      jt_test_error_saturate test = new(env);
       return test;
     end
     default: return null;

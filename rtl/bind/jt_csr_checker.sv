@@ -324,6 +324,13 @@ module jt_csr_checker
     write_error_count |=> error_count == AXI_DATA_W'($past(
       ing_csr_out_of_range
   )));
+  a_error_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    error_count == '1 |=> error_count == ($past(
+      write_error_count
+  ) ? AXI_DATA_W'($past(
+      ing_csr_out_of_range
+  )) : '1));
 
 endmodule
 
