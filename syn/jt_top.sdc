@@ -22,8 +22,8 @@ set data_inputs [get_ports {
 set_input_delay -clock clk_io -max 1200 $data_inputs
 set_input_delay -clock clk_io -min 100 $data_inputs
 
-# The hold arrives earlier than the other inputs because it reaches about 12,000
-# flop enables and 3,600 macro enables at full size. That leaves 800 ps for its
+# The hold arrives earlier than the other inputs because it reaches about 14,000
+# flop enables and 7,200 macro enables at full size. That leaves 800 ps for its
 # buffer tree and 200 ps for the enable mux and setup.
 set_input_delay -clock clk_io -max 2000 [get_ports down_tcm_hold]
 set_input_delay -clock clk_io -min 100 [get_ports down_tcm_hold]
@@ -35,6 +35,13 @@ set_input_delay -clock clk_io -min 100 [get_ports rst_n]
 # The negative minimum asks for 50 ps of hold at the downstream flops.
 set_output_delay -clock clk_io -max 1200 [all_outputs]
 set_output_delay -clock clk_io -min -50 [all_outputs]
+
+# LIMITS
+# The memory macros give their inputs no transition limit, so the cell
+# library's 320 ps is set on the whole design. Without it, repair leaves slow
+# edges on the write-data nets to the banks, and a hold buffer that is later put
+# on such a net breaks its own input limit.
+set_max_transition 320 [current_design]
 
 # EXCEPTIONS
 # The reset is not buffered until placement, so its fan-out is left untimed

@@ -16,7 +16,6 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MEMORY_MACROS),$(PLATFORM_DIR)/lef/$(
 export ADDITIONAL_LIBS = $(foreach macro,$(MEMORY_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 6 2
-export POST_MACRO_PLACE_TCL = $(PNR_DIR)/macro_snap.tcl
 
 # CORNERS
 # The macros have one timing view, which is used at both corners.
@@ -30,6 +29,12 @@ export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# REPAIR
+# Routed nets come out with slower edges than the global-route estimate that
+# repair works from (12 % on the write-data nets to the banks), so repair aims
+# 20 % below the transition limit.
+export SLEW_MARGIN = 20
 
 # RESET TIMING
 export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl

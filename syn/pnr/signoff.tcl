@@ -43,6 +43,55 @@ if {![file exists $drc_file]} {
   }
 }
 
+# PARASITICS
+# The flow falls back to global-route estimates when extraction is off, so the
+# extracted SPEF must exist, and every driver with a load must be annotated
+# from it. Unloaded macro and adder outputs have no wire and are not counted.
+set spef_file $::env(RESULTS_DIR)/6_final.spef
+set unannotated 0
+if {![file exists $spef_file]} {
+  lappend failures "no extracted parasitics, timing would rest on estimates"
+  set parasitics "missing"
+  set unannotated unknown
+} else {
+  set parasitics "extracted after routing"
+  with_output_to_variable annotation {
+    report_parasitic_annotation -report_unannotated
+  }
+  set listed 0
+  foreach line [split $annotation "\n"] {
+    set name [string trim $line]
+    if {$name eq "" || [string match "Found *" $name]} {
+      continue
+    }
+    incr listed
+    set pin [get_pins -quiet $name]
+    if {[llength $pin] == 0} {
+      set pin [get_ports -quiet $name]
+    }
+    if {[llength $pin] != 1} {
+      lappend failures "unannotated driver not found: $name"
+      continue
+    }
+    set net [get_nets -quiet -of_objects $pin]
+    if {[llength $net] == 1 && [llength [get_pins -quiet -of_objects $net]] +
+        [llength [get_ports -quiet -of_objects $net]] > 1} {
+      incr unannotated
+    }
+  }
+  set found [regexp -all -inline {Found \d+ [a-z ]*drivers} $annotation]
+  set total 0
+  foreach count $found {
+    incr total [lindex $count 1]
+  }
+  if {[llength $found] == 0 || $total != $listed} {
+    lappend failures "parasitic annotation report not understood"
+  }
+  if {$unannotated > 0} {
+    lappend failures "$unannotated loaded drivers without extracted parasitics"
+  }
+}
+
 # TIMING
 set timing [dict create]
 foreach corner $::env(CORNERS) {
@@ -61,6 +110,37 @@ report_checks -path_delay max -group_path_count 5 -format full_clock_expanded \
 report_checks -path_delay min -group_path_count 5 -format full_clock_expanded \
   > $::env(REPORTS_DIR)/signoff_hold.rpt
 
+# HOLD INPUT
+# The downstream hold reaches the enable of every pipeline flop and memory, so
+# its paths are split by endpoint into flops and macro pins.
+set hold_input [dict create]
+foreach corner $::env(CORNERS) {
+  foreach side {max min} {
+    set ends [find_timing_paths -from [get_ports down_tcm_hold] -path_delay $side \
+      -corner $corner -group_path_count 1000000 -endpoint_path_count 1]
+    set counts [dict create flop 0 macro 0]
+    set worst [dict create flop "" macro ""]
+    foreach path_end $ends {
+      set instance [sta::sta_to_db_inst [[get_property $path_end endpoint] instance]]
+      set kind [expr {[[$instance getMaster] isBlock] ? "macro" : "flop"}]
+      set slack [get_property $path_end slack]
+      dict incr counts $kind
+      if {[dict get $worst $kind] eq "" || $slack < [dict get $worst $kind]} {
+        dict set worst $kind $slack
+      }
+    }
+    foreach kind {flop macro} {
+      if {[dict get $counts $kind] == 0} {
+        lappend failures "hold input times no $kind endpoint at corner $corner"
+        dict set worst $kind unknown
+      }
+    }
+    dict set hold_input $corner $side [list $counts $worst]
+  }
+}
+report_checks -from [get_ports down_tcm_hold] -path_delay max -group_path_count 3 \
+  -format full_clock_expanded > $::env(REPORTS_DIR)/signoff_hold_input.rpt
+
 # ELECTRICAL LIMITS
 set limit_violations [dict create]
 dict set limit_violations slew [sta::max_slew_violation_count]
@@ -71,6 +151,8 @@ dict for {kind count} $limit_violations {
     lappend failures "$count max $kind violations"
   }
 }
+report_check_types -max_slew -max_capacitance -max_fanout -violators \
+  > $::env(REPORTS_DIR)/signoff_limits.rpt
 
 # SIZE
 set cells 0
@@ -91,15 +173,31 @@ set die_width [expr {double([$die dx]) / $units}]
 set die_height [expr {double([$die dy]) / $units}]
 
 # SUMMARY
+proc slack_text {slack} {
+  if {$slack eq "unknown"} {
+    return $slack
+  }
+  return [format "%.1f ps" $slack]
+}
+
 set channel [open $summary_file w]
 puts $channel "routed nets: $routed"
 puts $channel "unrouted nets: [llength $unrouted]"
 puts $channel "router DRC violations: $drc_count"
+puts $channel "parasitics: $parasitics, loaded drivers without them: $unannotated"
 foreach corner $::env(CORNERS) {
   lassign [dict get $timing $corner max] slack total
   puts $channel [format "setup at %s: worst %.1f ps, total %.1f ps" $corner $slack $total]
   lassign [dict get $timing $corner min] slack total
   puts $channel [format "hold at %s: worst %.1f ps, total %.1f ps" $corner $slack $total]
+}
+foreach corner $::env(CORNERS) {
+  foreach side {max min} check {setup hold} {
+    lassign [dict get $hold_input $corner $side] counts worst
+    puts $channel [format "hold input %s at %s: %s to %d flops, %s to %d macro pins" \
+      $check $corner [slack_text [dict get $worst flop]] [dict get $counts flop] \
+      [slack_text [dict get $worst macro]] [dict get $counts macro]]
+  }
 }
 dict for {kind count} $limit_violations {
   puts $channel "max $kind violations: $count"
