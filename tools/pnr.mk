@@ -79,20 +79,33 @@ pnr-equiv:
 	done; \
 	exit $$status
 
-# The smoke test runs on the synthesized netlist from unknown register and
-# memory contents, and the shell checks the control outputs after reset.
+# The smoke test runs on the synthesized and on the routed netlist from unknown
+# register and memory contents, and the shell checks the control outputs after
+# reset. JT_NETLIST leaves out the testbench backdoor, which names RTL hierarchy.
 pnr-gates:
 	rm -rf $(PNR_GATES)
 	mkdir -p $(PNR_GATES)
-	sed 's/^module jt_top(/module jt_top_netlist(/' $(PNR_NETLIST) >$(PNR_GATES)/jt_top_netlist.v
-	grep -q '^module jt_top_netlist(' $(PNR_GATES)/jt_top_netlist.v
 	@status=0; \
-	(cd $(PNR_GATES) && exec poppy sim $(CURDIR)/rtl/jt_pkg.sv $(CURDIR)/dv/gates/jt_top_netlist_shell.sv \
-	  jt_top_netlist.v $(MACRO_MODELS:%=$(CURDIR)/%) $(ASAP7_CELL_MODELS) -F $(CURDIR)/$(TB_LIST) \
-	  $(CURDIR)/dv/tb/jt_regs_dpi.c --c-include $(CURDIR)/sw --top tb $(addprefix -G,$(PARAMS_1k)) \
-	  -nospecify --seed 1 +TEST=smoke) >$(PNR_GATES)/smoke.log 2>&1 || status=1; \
-	grep -q '^\(ERROR\|FATAL\):' $(PNR_GATES)/smoke.log && status=1; \
-	grep -q '^smoke: PASSED' $(PNR_GATES)/smoke.log || status=1; \
-	grep '^netlist shell: control outputs known' $(PNR_GATES)/smoke.log || status=1; \
-	[ $$status -eq 0 ] && echo "gate-level smoke test: PASS" || { echo "gate-level smoke test: FAIL"; tail -n 20 $(PNR_GATES)/smoke.log; }; \
+	for netlist in synthesized routed; do \
+	  case $$netlist in synthesized) source=$(PNR_NETLIST) ;; routed) source=$(PNR_RESULTS)/6_final.v ;; esac; \
+	  mkdir -p $(PNR_GATES)/$$netlist; \
+	  sed 's/^module jt_top *(/module jt_top_netlist(/' $$source >$(PNR_GATES)/$$netlist/jt_top_netlist.v; \
+	  log=$(PNR_GATES)/$$netlist/smoke.log; \
+	  result=0; \
+	  grep -q '^module jt_top_netlist(' $(PNR_GATES)/$$netlist/jt_top_netlist.v || result=1; \
+	  (cd $(PNR_GATES)/$$netlist && exec poppy sim -DJT_NETLIST $(CURDIR)/rtl/jt_pkg.sv \
+	    $(CURDIR)/dv/gates/jt_top_netlist_shell.sv jt_top_netlist.v $(MACRO_MODELS:%=$(CURDIR)/%) \
+	    $(ASAP7_CELL_MODELS) -F $(CURDIR)/$(TB_LIST) $(CURDIR)/dv/tb/jt_regs_dpi.c --c-include $(CURDIR)/sw \
+	    --top tb $(addprefix -G,$(PARAMS_1k)) -nospecify --seed 1 +TEST=smoke) >$$log 2>&1 || result=1; \
+	  grep -q '^\(ERROR\|FATAL\):' $$log && result=1; \
+	  grep -q '^smoke: PASSED' $$log || result=1; \
+	  grep -q '^netlist shell: control outputs known' $$log || result=1; \
+	  if [ $$result -eq 0 ]; then \
+	    echo "gate-level smoke test, $$netlist netlist: PASS"; \
+	  else \
+	    status=1; \
+	    echo "gate-level smoke test, $$netlist netlist: FAIL"; \
+	    tail -n 20 $$log; \
+	  fi; \
+	done; \
 	exit $$status
