@@ -90,6 +90,8 @@ module tb #(
   event         backdoor_error_request;
   event         backdoor_error_done;
 
+  // The gate-level build has no design hierarchy, so it serves no request.
+`ifndef JT_NETLIST
   if (NUM_METERS == 1024) begin : g_row_backdoor
     for (genvar bank = 0; bank < 16; bank++) begin : g_bank
       for (genvar column = 0; column < 4; column++) begin : g_column
@@ -140,6 +142,7 @@ module tb #(
     $asserton(0, dut.u_csr.u_csr_checker.a_error_step);
     ->backdoor_error_done;
   end
+`endif
 
   class jt_tb_backdoor extends jt_backdoor;
     task write_count_row(int meter, bit [215:0] row, output bit written);
