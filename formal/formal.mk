@@ -2,7 +2,7 @@ BUILD_DIR ?= build
 FORMAL_BUILD = $(abspath $(BUILD_DIR))/formal
 
 # Each run is a proof file and one of its tasks.
-FORMAL_RUNS := haz_forward.prove haz_forward.cover swp_bound.prove swp_bound.cover \
+FORMAL_RUNS := state_forward.prove state_forward.cover swp_bound.prove swp_bound.cover \
   cnt_forward.prove cnt_forward.cover
 
 .PHONY: formal $(FORMAL_RUNS:%=formal-%)

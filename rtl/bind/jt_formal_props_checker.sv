@@ -15,6 +15,8 @@ module jt_formal_props_checker
     input meter_state_t               haz_dec_base_r8,
     input logic                       haz_dec_loop_r8,
     input result_t                    dec_haz_result_r9,
+    input logic signed  [BUCKET_W+3:0] dec_base_committed,  // loop operands inside jt_dec
+    input logic signed  [BUCKET_W+3:0] dec_base_excess,
     input logic                       mem_init_busy,
 
     input count_op_t  dec_cnt_op_r9,
@@ -36,6 +38,7 @@ module jt_formal_props_checker
   // asynchronous reset flops of the design.
   // verilator lint_off SYNCASYNCNET
 
+  localparam int TERM_W = BUCKET_W + 4;
   localparam longint unsigned BACKLOG_UNHELD = 2 * longint'(NUM_METERS) * longint'(IDLE_GAP);
 
   logic advance;
@@ -82,6 +85,13 @@ module jt_formal_props_checker
   a_forward_sequential :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_r8 && known_r8 |-> used_base_r8 == sequential_r8);
+
+  // The buckets jt_dec adds its loop terms to, after its own select between R9 and the base
+  a_decision_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_r8 && known_r8 |->
+      dec_base_committed == TERM_W'(sequential_r8.committed) &&
+      dec_base_excess == TERM_W'(sequential_r8.excess));
 
   // SEQUENTIAL COUNTERS
   // Counts are applied op by op as each enters R10, from zero after init. Each counter op queues
@@ -195,6 +205,8 @@ bind jt_top jt_formal_props_checker #(
     .haz_dec_base_r8        (haz_dec_base_r8),
     .haz_dec_loop_r8        (haz_dec_loop_r8),
     .dec_haz_result_r9      (dec_haz_result_r9),
+    .dec_base_committed     (u_dec.committed),
+    .dec_base_excess        (u_dec.excess),
     .mem_init_busy          (mem_init_busy),
     .dec_cnt_op_r9          (dec_cnt_op_r9),
     .cnt_mem_write_valid_r14(cnt_mem_write_valid_r14),

@@ -13,11 +13,12 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang --top jt_haz_formal jt_pkg.sv jt_haz.sv jt_haz_formal.sv
-prep -top jt_haz_formal
+read_slang --top jt_state_formal jt_pkg.sv jt_haz.sv jt_dec.sv jt_state_formal.sv
+prep -top jt_state_formal
 cover: chformal -assert -remove
 
 [files]
 ../rtl/jt_pkg.sv
 ../rtl/jt_haz.sv
-jt_haz_formal.sv
+../rtl/jt_dec.sv
+jt_state_formal.sv
