@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
-show. A second reading of the plan added two more cases (S1 and S2). Each
+show. A second reading of the plan added two more cases (S1 and S2), and the
+change of the register-file macro was reviewed the same way (M1 to M3). Each
 finding below has its failing case, the fix now in the design and the test or
 run that covers it. Test names are those of ``dv/tests.list``.
 
@@ -87,6 +88,35 @@ run that covers it. Test names are those of ``dv/tests.list``.
      - ``wrap`` with holds in bursts (7,000 running and 58,600 held clocks in
        the small build). With the owed count cut to one sweep, that run ends
        with ``LATE`` set, and the sweep-bound assertion fires.
+   * - M1
+     - With fakeregfile_64x64 each write-data bit of the counter memory drives
+       16 macro pins at 1,024 meters (512 at full size) from the init select in
+       front of the wrapper. The macro views give their inputs no transition
+       limit, so repair left those nets slow, and hold buffers placed on them
+       later broke their own input limit (3 slew violations, 338 to 357 ps
+       against 320 ps).
+     - medium
+     - The constraints set the cell library's 320 ps transition limit on the
+       whole design, and repair aims 20% below it.
+     - ``make pnr`` (no slew violation)
+   * - M2
+     - The hold budget counted 3,600 macro enables at full size. With twice
+       the banks it is about 7,200 macro enable pins and 14,000 flops, and the
+       synthesis slack of the hold path fell from +469.5 ps to +274.3 ps. At
+       1,024 meters the routed hold path lost about 300 ps against synthesis,
+       so the full-size figure may not survive layout.
+     - medium
+     - The constraints state the new fan-out. The layout at 1,024 meters times
+       the hold input to every flop and macro pin. The full size is not laid
+       out, which stays in the known issues.
+     - ``make pnr``, ``make synth``
+   * - M3
+     - Every ``wmask_in`` pin is tied high by its own tie cell, 7,168 at 1,024
+       meters and about 229,000 at full size.
+     - low
+     - None at 1,024 meters, where the cells fit. A full-size layout would
+       drive the masks from a few buffered constants.
+     - ``make pnr``
 
 Cases that the reviewers worked through and found sound: the stage numbering
 and the 14-register latency, the hazard window of nine state ops (distance 9
@@ -109,3 +139,6 @@ Changes to the plan
 - A commit works from a private copy of the staged profile (S1).
 - Init writes each update time as the time base at the moment of the write,
   so that a meter cleared by init does not raise ``LATE`` at its first sweep.
+- The state and counter memories use fakeregfile_64x64 instead of
+  fakeregfile_128x64, whose supply straps sit too close to its pins for the
+  router (M1 to M3). The bank count doubles at every size.
