@@ -266,11 +266,10 @@ class jt_env;
     sb.resolve_event(event_item, mon.cycle, mon.last_time);
   endtask
 
-  // Snapshots and counter reads of every meter, or at the full size of the meters in use.
+  // Snapshots and counter reads of every meter.
   task check_all_meters();
     int checked = 0;
     for (int meter = 0; meter < num_meters; meter++) begin
-      if (num_meters > 1024 && !model.touched(meter) && meter % 1024 != 7) continue;
       snapshot_meter(meter);
       read_counters(meter, 0);
       checked++;

@@ -199,10 +199,6 @@ class jt_model;
     return meters[meter];
   endfunction
 
-  function bit touched(int meter);
-    return meters.exists(meter);
-  endfunction
-
   static function jt_wide_t cap(int unsigned burst);
     return jt_wide_t'(burst) << JT_FRACTION_BITS;
   endfunction

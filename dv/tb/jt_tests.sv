@@ -326,8 +326,12 @@ class jt_test_accuracy extends jt_top_test;
     bit              [59:0] committed;
     jt_host_event           snapshot;
     bit                     start_full;
+    bit              [31:0] time_start;
+    bit                     time_loaded;
+    bit              [31:0] commit_time;
 
     if (!$value$plusargs("RATE=%d", rate_index)) rate_index = 15;
+    time_loaded = $value$plusargs("TIME_START=%h", time_start);
     start_full = $test$plusargs("START_FULL");
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 2_000_000;
     bits_per_second = 8.0e3 * ((200.0e9 / 8.0e3) ** (rate_index / 15.0));
@@ -347,8 +351,16 @@ class jt_test_accuracy extends jt_top_test;
     end
     env.bring_up();
     env.hold_enabled = 0;
+
+    // A time base loaded close to its top wraps during the run, and every meter is initialized
+    // again after the load.
+    if (time_loaded) begin
+      env.write_register("TIME", time_start);
+      env.init_command();
+    end
     env.configure_meter(meter, profile, start_full);
     commit_cycle = env.last_event.op_cycle;
+    commit_time = env.last_event.timestamp;
     env.set_enable(1);
     env.drv.hot_meters = '{meter};
     env.drv.hot_percent = 100;
@@ -382,6 +394,8 @@ class jt_test_accuracy extends jt_top_test;
         rate_index, green_units + committed, product);
     $display("accuracy rate %0d: offered %0d packets, yellow %0d, red %0d", rate_index,
              env.drv.taken, env.last_event.packets[JT_YELLOW], env.last_event.packets[JT_RED]);
+    $display("accuracy rate %0d: time base %0d bits, %h at the commit, %h at the snapshot",
+             rate_index, env.time_width, commit_time, snapshot.timestamp);
 
     if (snapshot.expected == null) env.fail("the snapshot was never applied to the model");
     else if (start_full) begin
@@ -401,6 +415,8 @@ class jt_test_accuracy extends jt_top_test;
                "model credited %0d, product %0d", snapshot.expected.committed_credit, product));
     if (green_units > bound)
       env.fail("green bytes exceed CBS plus one frame plus CIR times elapsed");
+    if (time_loaded && snapshot.timestamp >= commit_time)
+      env.fail("the time base did not wrap between the commit and the snapshot");
     finish_checks();
   endtask
 endclass
