@@ -43,12 +43,13 @@ Features
      - ``cover_time_wrap``
    * - Pass ops with metering off or an index at or above ``METER_LIMIT``,
        and ``ERROR_COUNT`` (Ops)
-     - ``random``, ``register_timing``, ``init_traffic``
+     - ``random``, ``register_timing``, ``init_traffic``,
+       ``error_saturate`` (from 2^32 - 5 to saturation and clear)
      - ``cover_out_of_range``
    * - Accrual in 2^-36 byte, caps and RFC 4115 coupling (Arithmetic,
        Accrual)
-     - ``accuracy`` (16 rates), ``model_check``, ``sweep_equivalence``,
-       ``random``, ``jt_dec``
+     - ``accuracy`` (16 rates on the small and the 1,024-meter build),
+       ``model_check``, ``sweep_equivalence``, ``random``, ``jt_dec``
      - ``packet_cg.mode_cp``, ``cover_coupled_packet``
    * - Colors in color-blind and color-aware operation for the three modes
        (Decision)
@@ -66,11 +67,15 @@ Features
      - ``same_meter``, ``distance``, ``random``, ``jt_haz``, ``jt_dec``
      - ``packet_cg.distance_cp``, ``packet_cg.mode_distance``,
        ``cover_loop_packet``
-   * - Counters, read and read-and-clear with no packet lost (Counters)
-     - ``commit_window``, ``random``, ``count_clear``, ``jt_cnt``
+   * - Counters, read and read-and-clear with no packet lost, and their wrap
+       at 2^32 packets and 2^40 bytes (Counters)
+     - ``commit_window``, ``random``, ``count_clear``, ``count_wrap``,
+       ``jt_cnt``
      - ``cover_clear_after_packet``, ``cover_packet_after_clear``
    * - Register map and access rules (Register map, Access rules)
-     - ``register_timing``, ``regs_access``, ``commands_refused``
+     - ``register_timing``, ``regs_access``, ``commands_refused``,
+       ``host_concurrent`` (write address and data apart, ready held low,
+       reads and writes offered together and while one is pending)
      - ``cover_write_refused``, ``cover_read_refused``,
        ``cover_write_read_same_cycle``
    * - Snapshot, commit, commit with init and counter read commands
@@ -84,7 +89,8 @@ Features
      - ``init_traffic``, ``init_under_traffic``, ``reset_traffic``
      - ``cover_init_under_traffic``
    * - Sweeper, its interval, its share of idle slots and ``LATE`` (Sweeper)
-     - ``sweep_equivalence``, ``wrap``, ``worst_upstream``
+     - ``sweep_equivalence``, ``wrap``, ``worst_upstream``, ``late_race``
+       (a ``LATE`` clear in the cycle of a late refresh)
      - ``cover_sweep_granted_over_host``, ``cover_host_granted_over_sweep``,
        ``cover_late``
    * - Reset under traffic and an access in the first cycle after it
@@ -175,15 +181,17 @@ must be hit at least once.
 Open points
 -----------
 
-- The host tests (``regs_access``, ``commands_refused``,
-  ``host_commit_window``, ``commit_staging``, ``count_clear``,
-  ``init_under_traffic``, ``reset_mid_traffic``, ``host_under_traffic``) are
-  in the testbench but not in the test list, so neither ``make test`` nor
-  ``make coverage`` runs them. Run by hand under Verilator on the small build
-  with seed 1, six of them passed, and ``regs_access`` (``TIME`` one below
-  the expected value in cycle 50) and ``host_commit_window`` (a scoreboard
-  mismatch) failed.
-- ``time_load`` is a known failure on each of its seeds, so the load of ``TIME`` and
-  ``cover_late`` have no passing test.
-- ``full_size`` runs only in ``make test``, so the full build has no
-  coverage figures.
+- The full build runs only in ``make test`` (``full_size``, ``regs_access``,
+  ``host_under_traffic``, ``host_concurrent`` is on the small and 1,024-meter
+  builds), so it has no coverage figures.
+- ``count_wrap`` preloads counter rows through a backdoor that exists only in
+  the small and 1,024-meter builds. The bound checker keeps its own copy of
+  every counter row, and the simulator refuses a write into that copy, so its
+  two counter assertions are stopped after the first preload of a run. The
+  scoreboard still compares every read with the model.
+- ``error_saturate`` forces ``ERROR_COUNT`` to 2^32 - 5 for one clock, and the
+  checker's step assertion is stopped for those two clocks. Under Verilator
+  the stop acts on every assertion.
+- The accuracy runs take the end points of their interval from
+  ``COMMAND_TIME``, which the scoreboard bounds by the command cycles, so the
+  interval is not timed by the testbench alone.
