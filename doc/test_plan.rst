@@ -181,9 +181,9 @@ must be hit at least once.
 Open points
 -----------
 
-- The full build runs only in ``make test`` (``full_size``, ``regs_access``,
-  ``host_under_traffic``, ``host_concurrent`` is on the small and 1,024-meter
-  builds), so it has no coverage figures.
+- The entries on the full build (``full_size``, ``regs_access`` and
+  ``host_under_traffic``) run only in ``make test``, so the full build has no
+  coverage figures.
 - ``count_wrap`` preloads counter rows through a backdoor that exists only in
   the small and 1,024-meter builds. The bound checker keeps its own copy of
   every counter row, and the simulator refuses a write into that copy, so its
