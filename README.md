@@ -8,6 +8,10 @@ to 2^-36 byte. A host programs the meters and reads the counters over
 AXI4-Lite. The design is SystemVerilog RTL for a single 333 MHz clock in
 ASAP7.
 
+This is release 1.0. It has every feature of the interface specification,
+passes layout sign-off at 1,024 meters, and has no known data corruption or
+hang. What is left is in the known issues below.
+
 ```
             descriptor                                            verdict
  up_tcm_* ──► jt_ing ─► jt_haz ─► jt_acc ─────────► jt_dec ─────────► tcm_down_*
@@ -50,8 +54,11 @@ ASAP7.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab` and
-`make test`. `.ci/run` installs what the flow needs and calls it.
+The test command is `make ci`, which runs `make lint`, `make elab`,
+`make test`, `make formal`, `make coverage` and `make mutants`. `.ci/run`
+installs what the flow needs and calls it. Synthesis (`make synth`,
+`make synth-1k`) and layout (`make pnr`) run outside CI. The tool notes in
+`tools/` say which tool runs each step.
 
 ## Measured results
 
@@ -59,41 +66,73 @@ Every figure below names the make target that measured it.
 
 ### Tests
 
-`make test` runs 71 unit and top-level tests on fixed seeds. On 8 cores the
-suite takes about 90 seconds. Each top-level test checks every
-verdict and its latency against the reference model and ends by comparing the
-state and counters of the meters with the model.
+`make test` runs 101 unit and top-level tests on fixed seeds, in about three
+minutes on 8 cores. Each top-level test checks every verdict and its latency
+against the reference model and ends by comparing the state and counters of
+every meter with the model, all 32,768 in the full build. The host model
+drives the write address, write data and read channels on their own, holds the
+response channels back at random and offers accesses side by side, and every
+response is checked against the register rules.
 
 The accuracy runs (`make test`, tests `accuracy`) saturate one meter with
-random 64 to 9,216-byte frames for 2,000,000 cycles at 16 rates. At every rate
-the credited tokens, green bytes times 2^36 plus the committed bucket, equal
-CIR times the elapsed clocks exactly, and green bytes stay within CBS plus one
-maximum frame plus CIR times the elapsed time.
+random 64 to 9,216-byte frames for 2,000,000 cycles at 16 rates, on the small
+build (20-bit time base) and on the 1,024-meter build (32-bit time base). At
+every rate the credited tokens, green bytes times 2^36 plus the committed
+bucket, equal CIR times the elapsed clocks exactly, and green bytes stay within
+CBS plus one maximum frame plus CIR times the elapsed time. These runs start
+with an empty bucket, so that no credit is lost to the cap and the credited
+total can be checked exactly.
+
+Small build:
 
 | Rate (b/s at 333 MHz) | CIR M, E | Green bytes | Bound (bytes) | Credited = product (2^-36 B) |
 | --- | --- | --- | --- | --- |
-| 8.0e3 | 206365, 0 | 0 | 16,786,437 | 412,748,779,215 |
-| 2.49e4 | 160610, 2 | 0 | 16,786,449 | 1,284,937,819,600 |
-| 7.75e4 | 249999, 3 | 0 | 16,786,489 | 4,000,165,999,272 |
-| 2.41e5 | 194569, 5 | 129 | 16,786,612 | 12,452,995,037,344 |
-| 7.51e5 | 151429, 7 | 516 | 16,786,995 | 38,767,432,781,696 |
-| 2.34e6 | 235709, 8 | 1,705 | 16,788,187 | 120,688,680,101,376 |
-| 7.28e6 | 183447, 10 | 5,437 | 16,791,898 | 375,715,423,226,880 |
-| 2.27e7 | 142774, 12 | 16,967 | 16,803,451 | 1,169,654,900,998,144 |
-| 7.06e7 | 222236, 13 | 52,928 | 16,839,418 | 3,641,302,141,403,136 |
-| 2.20e8 | 172962, 15 | 164,909 | 16,951,386 | 11,335,685,373,886,464 |
-| 6.84e8 | 134613, 17 | 513,486 | 17,299,961 | 35,289,578,231,562,240 |
-| 2.13e9 | 209533, 18 | 1,598,449 | 18,385,115 | 109,860,745,791,143,936 |
-| 6.63e9 | 163075, 20 | 4,976,548 | 21,763,299 | 342,007,768,101,683,200 |
-| 2.06e10 | 253836, 21 | 15,493,167 | 32,280,032 | 1,064,712,195,419,406,336 |
-| 6.42e10 | 197556, 23 | 48,232,645 | 65,020,167 | 3,314,597,119,980,994,560 |
-| 2.00e11 | 153754, 25 | 150,154,747 | 166,943,728 | 10,318,730,915,244,670,976 |
+| 8.00e3 | 206365, 0 | 0 | 16,786,437 | 412,760,954,750 |
+| 2.49e4 | 160610, 2 | 0 | 16,786,449 | 1,284,970,584,040 |
+| 7.75e4 | 249999, 3 | 0 | 16,786,489 | 4,000,261,998,888 |
+| 2.41e5 | 194569, 5 | 128 | 16,786,612 | 12,453,293,895,328 |
+| 7.51e5 | 151429, 7 | 519 | 16,786,995 | 38,767,762,291,200 |
+| 2.34e6 | 235709, 8 | 1,705 | 16,788,187 | 120,690,973,078,528 |
+| 7.28e6 | 183447, 10 | 5,447 | 16,791,898 | 375,722,561,516,544 |
+| 2.27e7 | 142774, 12 | 16,960 | 16,803,452 | 1,169,719,229,251,584 |
+| 7.06e7 | 222236, 13 | 52,937 | 16,839,419 | 3,641,345,834,778,624 |
+| 2.20e8 | 172962, 15 | 164,934 | 16,951,392 | 11,336,099,110,060,032 |
+| 6.84e8 | 134613, 17 | 513,464 | 17,299,983 | 35,291,077,971,148,800 |
+| 2.13e9 | 209533, 18 | 1,598,682 | 18,385,165 | 109,864,206,243,725,312 |
+| 6.63e9 | 163075, 20 | 4,976,716 | 21,763,632 | 342,030,681,636,864,000 |
+| 2.06e10 | 253836, 21 | 15,494,127 | 32,280,822 | 1,064,766,493,352,263,680 |
+| 6.42e10 | 197556, 23 | 48,234,977 | 65,022,000 | 3,314,723,068,688,990,208 |
+| 2.00e11 | 153754, 25 | 150,160,905 | 166,950,560 | 10,319,200,395,905,204,224 |
 
-These runs start with an empty bucket, so that no credit is lost to the cap and
-the credited total can be checked exactly. Three more runs start full at a CBS
-of 100,000 bytes, where the burst term of the bound matters. At 2.34e6 b/s they
-pass 101,753 green bytes against a bound of 110,972, and at 2.00e11 b/s
-150,249,872 against 150,266,288.
+1,024-meter build:
+
+| Rate (b/s at 333 MHz) | CIR M, E | Green bytes | Bound (bytes) | Credited = product (2^-36 B) |
+| --- | --- | --- | --- | --- |
+| 8.00e3 | 206365, 0 | 0 | 16,786,437 | 412,762,192,940 |
+| 2.49e4 | 160610, 2 | 0 | 16,786,449 | 1,284,968,014,280 |
+| 7.75e4 | 249999, 3 | 0 | 16,786,489 | 4,000,217,999,064 |
+| 2.41e5 | 194569, 5 | 128 | 16,786,612 | 12,453,206,728,416 |
+| 7.51e5 | 151429, 7 | 516 | 16,786,995 | 38,768,537,607,680 |
+| 2.34e6 | 235709, 8 | 1,748 | 16,788,187 | 120,692,662,640,640 |
+| 7.28e6 | 183447, 10 | 5,397 | 16,791,898 | 375,730,263,355,392 |
+| 2.27e7 | 142774, 12 | 17,000 | 16,803,452 | 1,169,698,176,368,640 |
+| 7.06e7 | 222236, 13 | 52,905 | 16,839,419 | 3,641,349,475,893,248 |
+| 2.20e8 | 172962, 15 | 164,921 | 16,951,394 | 11,336,178,456,723,456 |
+| 6.84e8 | 134613, 17 | 513,458 | 17,299,972 | 35,290,301,635,362,816 |
+| 2.13e9 | 209533, 18 | 1,598,578 | 18,385,171 | 109,864,590,738,456,576 |
+| 6.63e9 | 163075, 20 | 4,976,830 | 21,763,595 | 342,028,116,688,896,000 |
+| 2.06e10 | 253836, 21 | 15,494,137 | 32,281,016 | 1,064,779,801,669,140,480 |
+| 6.42e10 | 197556, 23 | 48,235,924 | 65,023,133 | 3,314,800,958,021,566,464 |
+| 2.00e11 | 153754, 25 | 150,154,667 | 166,943,878 | 10,318,741,233,500,946,432 |
+
+Three more runs of each build check the other terms. On the small build they
+start full at a CBS of 100,000 bytes, where the burst term of the bound
+matters: at 2.34e6 b/s they pass 101,712 green bytes against a bound of
+110,972, at 6.84e8 b/s 613,436 against 622,756, and at 2.00e11
+b/s 150,249,297 against 150,268,690. On the 1,024-meter build they start the
+time base at 0xFFF0BDC0, so that it wraps during the run, and the credited
+total again equals the product at 8.00e3, 7.06e7 and 2.00e11 b/s
+(412,759,716,560, 3,641,309,423,632,384 and 10,319,303,578,467,958,784 units).
 
 ### Coverage, proofs and mutants
 
@@ -103,10 +142,13 @@ pass 101,753 green bytes against a bound of 110,972, and at 2.00e11 b/s
 | RTL branch coverage | 426 of 427 (99.8%) | `make coverage` |
 | Test plan cover points | 22 of 22 | `make coverage` |
 | Packet covergroup bins | all 89 | `make coverage` |
-| State forwarding equals sequential updates | proved, k-induction | `make formal` |
-| Counter forwarding and read-and-clear lose nothing | proved, k-induction | `make formal` |
-| Sweeper revisit bound | proved, k-induction | `make formal` |
+| The base the decision stage adds to equals the sequential state, distances 1 to 9 and holds included | proved, k-induction depth 3 | `make formal` |
+| Counter forwarding and read-and-clear lose nothing | proved, k-induction depth 3 | `make formal` |
+| Sweeper revisit bound | proved, k-induction depth 2 | `make formal` |
 | Mutants killed | 30 of 30, none waived | `make mutants` |
+
+The proofs run on 16 meters. Their methods, depths and limits are in
+`formal/README.rst`.
 
 ### Synthesis
 
@@ -116,54 +158,71 @@ synthesis but before placement, so it is an estimate until layout.
 
 | Figure | Full size (`make synth`) | 1,024 meters (`make synth-1k`) |
 | --- | --- | --- |
-| Worst setup slack | +469.5 ps | +695.9 ps |
-| Worst path | hold input to the profile read mux | hold input to a counter macro write enable |
-| Cells | 128,182 | 43,004 |
-| Macros | 1,840 (48 fakeram7_2048x39, 1,792 fakeregfile_128x64) | 59 (3 and 56) |
+| Worst setup slack | +274.3 ps | +699.4 ps |
+| Worst path | hold input to a counter read-mux register | hold input to a state read register |
+| Cells | 208,325 | 47,182 |
+| Macros | 3,632 (48 fakeram7_2048x39, 3,584 fakeregfile_64x64) | 115 (3 and 112) |
 
 Worst endpoint slack by unit at full size (`make synth`), in ps:
 
 | ing | swp | csr | mem | haz | acc | dec | cnt |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| 568.8 | 565.0 | 496.6 | 469.5 | 550.8 | 521.0 | 568.3 | 505.3 |
+| 554.5 | 522.3 | 486.4 | 274.3 | 559.6 | 468.2 | 504.9 | 456.4 |
 
 The same-meter loop closes in one cycle, because no endpoint of jt_dec has
-less than 568 ps of slack.
+less than 504 ps of slack.
 
 ### Layout at 1,024 meters
 
 `make pnr` synthesizes the 1,024-meter build, places and routes it under the
-OpenROAD flow scripts from `syn/pnr/config.mk` and `syn/jt_top.sdc`, proves the
-synthesized and routed netlists equal to the RTL, and runs the gate-level smoke
-test from X. Every net is routed and both equivalence proofs and the gate-level
-test pass, but the router leaves DRC violations (see Known issues), so the
-target fails and no sign-off timing exists yet.
+OpenROAD flow scripts from `syn/pnr/config.mk` and `syn/jt_top.sdc`, extracts
+the routed parasitics, and times the layout at the WC and BC corners with
+separate minimum and maximum delays on every port. It then proves the
+synthesized and routed netlists equal to the RTL and runs the gate-level smoke
+test on both from unknown register and memory contents. Every criterion
+passes.
+
+| Criterion | Result (`make pnr`) | Target |
+| --- | --- | --- |
+| Nets routed | 67,669 of 67,669 | all |
+| Router DRC violations | 0 | 0 |
+| Setup slack, WC / BC | +60.9 ps / +261.5 ps | at least 0 at 3,000 ps |
+| Hold slack, WC / BC | +62.3 ps / +20.2 ps | at least 0 |
+| Hold input to 8,890 flops, setup WC / BC | +378.0 ps / +530.4 ps | at least 0 with a 2,000 ps input delay |
+| Hold input to 230 macro enables, setup WC / BC | +418.5 ps / +526.9 ps | at least 0 with a 2,000 ps input delay |
+| Hold input, hold slack WC / BC | +76.3 ps / +161.5 ps (worst of flops and macros) | at least 0 |
+| Slew, capacitance and fan-out violations | 0 | 0 |
+| Synthesized and routed netlists equal to the RTL | both proved | proved |
+| Gate-level smoke test from X, synthesized and routed netlists | both pass, control outputs known after reset | pass |
+
+The worst setup path at WC runs from `rst_n` to `s_axi_arready`. The layout
+has 51,894 standard cells and 115 macros on a 355 um by 355 um die, and the
+flow takes about two and a half minutes on 4 cores.
 
 ## Known issues
 
-- `make pnr` leaves 1,736 router DRC violations, 1,686 of them within 1 um of
-  the 56 fakeregfile_128x64 macros. Their M4 pins sit at 0.144 um pitch about
-  24 nm from the ends of the macro's own M4 supply straps. Eight placement and
-  routing variants were tried, and 1,736 was the best. Because of the
-  violations the extraction stops and no sign-off slack is reported. Timed by
-  hand with global-route parasitics, the routed design showed setup +33.7 ps
-  (slow) and +253.1 ps (fast) and hold +40.8 ps and +23.0 ps, an estimate only.
-- The full-size timing is a synthesis estimate. The hold input's 800 ps buffer
-  budget is met only by that estimate.
+- The full size is synthesized and timed but not laid out, as the
+  requirements set. Its hold input reaches about 14,000 flops and 7,200 macro
+  enables, and its slack of +274.3 ps is a synthesis estimate. At 1,024 meters
+  the hold path lost about 320 ps between synthesis and the routed layout, so
+  the full-size hold tree may not meet its 800 ps budget in layout.
+- A full-size layout would also need a few buffered constants for the
+  macros' write masks, which now take one tie cell per pin (about 229,000).
 - The proofs run on 16 meters with the 60-bit buckets of the package, driving
-  only their low 12 bits, not on a build narrowed to 12-bit buckets. They do
-  not cover the loop's base select inside jt_dec, the RAM wrappers, a reset
+  only their low 12 bits, not on a build narrowed to 12-bit buckets. The
+  forwarding proof builds the loop terms from the selected base, so the
+  decision arithmetic itself is outside it (the unit and top-level tests check
+  it against the models). The proofs do not cover the RAM wrappers, a reset
   after the first cycle, or a change of `SWEEP_INTERVAL` while sweeps are
   owed, and they count unheld cycles instead of modelling the hold limit.
-- Counter wrap at 2^32 packets and 2^40 bytes and `ERROR_COUNT` saturation are
-  never reached by a test.
-- The full build has no coverage figure, and its final check compares the
-  meters in use plus every 1,024th meter, not all 32,768.
+- The full build has no coverage figure, because the coverage runs leave out
+  its three tests.
+- In `count_wrap` the bound checker's own copy of the counter rows cannot be
+  loaded by the backdoor in the simulator, so its two counter assertions are
+  stopped after the first preload of a run. The scoreboard still compares
+  every read with the model. The backdoor exists in the small and 1,024-meter
+  builds only.
 - The gate-level test starts from X in four-state simulation, not from a
   random two-state start, which ran too slowly on the netlist.
-- The random test alone does not catch a read-and-clear that returns zeros.
-  `commit_window` and `count_clear` do.
-- The host model issues one access at a time, so a second access offered while
-  one is pending, and `LATE` reported in the cycle of its clear, are untested.
 - One line and one branch of jt_ing (the default arm of the host op decode) are
   unreachable and counted as uncovered.
