@@ -195,3 +195,6 @@ Open points
 - The accuracy runs take the end points of their interval from
   ``COMMAND_TIME``, which the scoreboard bounds by the command cycles, so the
   interval is not timed by the testbench alone.
+- The specification does not give the cycle in which a late refresh first
+  shows in ``STATUS``. ``late_race`` measures it with reads on each trial,
+  fails if it moves between trials, and aims its clears around it.
