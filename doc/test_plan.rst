@@ -185,10 +185,8 @@ Open points
   ``host_under_traffic``) run only in ``make test``, so the full build has no
   coverage figures.
 - ``count_wrap`` preloads counter rows through a backdoor that exists only in
-  the small and 1,024-meter builds. The bound checker keeps its own copy of
-  every counter row, and the simulator refuses a write into that copy, so its
-  two counter assertions are stopped after the first preload of a run. The
-  scoreboard still compares every read with the model.
+  the small and 1,024-meter builds. The bound checker's own copy of each row
+  is loaded at the same point by forcing its load inputs for one clock.
 - ``error_saturate`` forces ``ERROR_COUNT`` to 2^32 - 5 for one clock, and the
   checker's step assertion is stopped for those two clocks. Under Verilator
   the stop acts on every assertion.

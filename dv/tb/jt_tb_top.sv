@@ -117,16 +117,17 @@ module tb #(
     end
   end
 
-  // The sequential counter shadow of the bound checker starts from zero after init, so it must
-  // take the same row. Where the simulator refuses a write to it from here, the two assertions
-  // built on it are stopped for the rest of the run instead.
+  // The bound checker keeps its own copy of every counter row, which takes the same row.
+  // The force spans exactly one rising edge, from one falling edge to the next.
   always @(backdoor_row_request) begin
-`ifdef VERILATOR
-    dut.u_formal_props_checker.counts[backdoor_meter] = jt_pkg::count_row_t'(backdoor_row[215:0]);
-`else
-    $assertkill(0, dut.u_formal_props_checker.a_counts_written);
-    $assertkill(0, dut.u_formal_props_checker.a_counts_read);
-`endif
+    @(negedge clk);
+    force dut.u_formal_props_checker.count_load = 1'b1;
+    force dut.u_formal_props_checker.count_load_meter = jt_pkg::INDEX_W'(backdoor_meter);
+    force dut.u_formal_props_checker.count_load_row = jt_pkg::count_row_t'(backdoor_row[215:0]);
+    @(negedge clk);
+    release dut.u_formal_props_checker.count_load;
+    release dut.u_formal_props_checker.count_load_meter;
+    release dut.u_formal_props_checker.count_load_row;
   end
 
   // The count is forced for one clock. The step assertion would see the jump, so its attempts
@@ -150,7 +151,7 @@ module tb #(
       backdoor_row = 256'(row);
       backdoor_written = 0;
       ->backdoor_row_request;
-      repeat (2) @(negedge clk);
+      repeat (3) @(negedge clk);
       written = backdoor_written;
     endtask
 

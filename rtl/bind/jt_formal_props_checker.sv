@@ -102,6 +102,13 @@ module jt_formal_props_checker
   count_row_t expect_write;
   count_row_t expect_read;
 
+  // ROW LOAD
+  // A testbench that preloads a counter row in memory forces these for one clock at a quiet
+  // point, so that the copy holds the same row. They are constant otherwise.
+  wire              count_load = 1'b0;
+  wire [INDEX_W-1:0] count_load_meter = '0;
+  wire count_row_t   count_load_row = '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counts.delete();
@@ -109,6 +116,8 @@ module jt_formal_props_checker
       read_queue.delete();
     end else if (mem_init_busy) begin
       counts.delete();
+    end else if (count_load) begin
+      counts[int'(count_load_meter)] = count_load_row;
     end else if (advance) begin
       automatic int unsigned meter = int'(dec_cnt_op_r9.meter);
       automatic count_row_t  row = counts.exists(meter) ? counts[meter] : '0;

@@ -217,11 +217,9 @@ flow takes about two and a half minutes on 4 cores.
   owed, and they count unheld cycles instead of modelling the hold limit.
 - The full build has no coverage figure, because the coverage runs leave out
   its three tests.
-- In `count_wrap` the bound checker's own copy of the counter rows cannot be
-  loaded by the backdoor in the simulator, so its two counter assertions are
-  stopped after the first preload of a run. The scoreboard still compares
-  every read with the model. The backdoor exists in the small and 1,024-meter
-  builds only.
+- `count_wrap` preloads counter rows through a backdoor that exists in the
+  small and 1,024-meter builds only, so the counter wrap is not run on the
+  full build.
 - The gate-level test starts from X in four-state simulation, not from a
   random two-state start, which ran too slowly on the netlist.
 - One line and one branch of jt_ing (the default arm of the host op decode) are
