@@ -161,9 +161,10 @@ first level selects among 2^ceil(b/2) banks (32:1 at full size, 4:1 at 1,024
 meters) and the second among the remaining groups (16:1 and 4:1), so the read
 latency is the same at every size.
 
-The plan had fakeregfile_128x64, with half the banks. Its LEF view starts the
-M4 supply straps 24 nm past the end of the M4 pins, and the router could not
-reach those pins without spacing faults. fakeregfile_64x64 leaves 72 nm there.
+The first design used fakeregfile_128x64, with half the banks. Its LEF view
+starts the M4 supply straps 24 nm past the end of the M4 pins, and the router
+could not reach those pins without spacing faults. fakeregfile_64x64 leaves
+72 nm there.
 The cost is twice the macro count and a 32:1 first mux level at full size,
 which synthesis still closes with margin (see the README's synthesis results).
 
