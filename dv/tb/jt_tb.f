@@ -12,4 +12,5 @@ jt_env.sv
 jt_test_base.sv
 ../tests/host/jt_host_tests.sv
 jt_tests.sv
+../tests/soak/jt_soak_tests.sv
 jt_tb_top.sv

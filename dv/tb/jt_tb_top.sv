@@ -184,6 +184,7 @@ module tb #(
     env.test_name = name;
     test = jt_test_create(name, env);
     if (test == null) test = jt_host_test_create(name, env);
+    if (test == null) test = jt_soak_test_create(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
 
     $display("%s: meters %0d, time base %0d bits, idle gap %0d", name, NUM_METERS, TIME_W,
