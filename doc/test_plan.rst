@@ -93,6 +93,11 @@ Features
        (a ``LATE`` clear in the cycle of a late refresh)
      - ``cover_sweep_granted_over_host``, ``cover_host_granted_over_sweep``,
        ``cover_late``
+   * - Every feature at once: traffic, the hold modes, commits, snapshots,
+       counter reads and clears, limit and interval changes, enable and
+       init, time loads, resets and overlapping host accesses
+     - ``soak`` (500 rounds of actions drawn from the seed)
+     - all of the above
    * - Reset under traffic and an access in the first cycle after it
        (Reset)
      - ``reset_traffic``, ``reset_mid_traffic``
@@ -196,3 +201,6 @@ Open points
 - The specification does not give the cycle in which a late refresh first
   shows in ``STATUS``. ``late_race`` measures it with reads on each trial,
   fails if it moves between trials, and aims its clears around it.
+- ``soak`` does not score the packets whose verdicts a reset drops, and its
+  overlapping host accesses leave out commands and ``LATE`` clears, which
+  cannot be scored while other accesses are in flight.

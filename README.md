@@ -66,13 +66,14 @@ Every figure below names the make target that measured it.
 
 ### Tests
 
-`make test` runs 101 unit and top-level tests on fixed seeds, in about three
+`make test` runs 105 unit and top-level tests on fixed seeds, in about three
 minutes on 8 cores. Each top-level test checks every verdict and its latency
 against the reference model and ends by comparing the state and counters of
 every meter with the model, all 32,768 in the full build. The host model
 drives the write address, write data and read channels on their own, holds the
 response channels back at random and offers accesses side by side, and every
-response is checked against the register rules.
+response is checked against the register rules. The `soak` runs mix every
+command, limit change, time load and reset with traffic and holds.
 
 The accuracy runs (`make test`, tests `accuracy`) saturate one meter with
 random 64 to 9,216-byte frames for 2,000,000 cycles at 16 rates, on the small
