@@ -97,7 +97,7 @@ Features
        counter reads and clears, limit and interval changes, enable and
        init, time loads, resets and overlapping host accesses
      - ``soak`` (500 rounds of actions drawn from the seed)
-     - all of the above
+     - none of its own
    * - Reset under traffic and an access in the first cycle after it
        (Reset)
      - ``reset_traffic``, ``reset_mid_traffic``
