@@ -1,5 +1,6 @@
 BUILD_DIR := build
 TEST_LIST := dv/tests.list
+SHP_TEST_LIST := dv/shaper/tests.list
 TB_LIST := dv/tb/jt_tb.f
 JOBS ?= $(shell nproc)
 
@@ -10,6 +11,13 @@ PARAMS_1k := $(shell sed -n 's/^-G//p' rtl/jt_1k.f)
 PARAMS_small := $(shell sed -n 's/^-G//p' rtl/jt_small.f)
 
 RTL_LIST := rtl/jt_rtl.f
+
+# SHAPER BUILDS
+PARAMS_shp_full := $(shell sed -n 's/^-G//p' rtl/shaper/jt_shp_full.f)
+PARAMS_shp_1k := $(shell sed -n 's/^-G//p' rtl/shaper/jt_shp_1k.f)
+PARAMS_shp_small := $(shell sed -n 's/^-G//p' rtl/shaper/jt_shp_small.f)
+SHP_RTL_LIST := rtl/shaper/jt_shp_rtl.f
+SHP_TB_LIST := dv/shaper/tb/jt_shp_tb.f
 MACROS := fakeram7_2048x39 fakeregfile_64x64
 MACRO_MODELS := $(MACROS:%=rtl/models/%.v)
 
@@ -26,7 +34,7 @@ include tools/pnr.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: ci lint elab test synth synth-1k mutants
+.PHONY: ci lint elab test synth synth-1k synth-shp synth-shp-1k mutants
 
 ci:
 	$(MAKE) lint
@@ -37,33 +45,55 @@ ci:
 	$(MAKE) mutants
 
 # LINT
-lint: lint-full lint-1k lint-small
+lint: lint-full lint-1k lint-small lint-shp-full lint-shp-1k lint-shp-small
 
-lint-%:
+lint-full lint-1k lint-small: lint-%:
 	verilator --lint-only -Wall --top-module jt_top $(addprefix -G,$(PARAMS_$*)) -F $(RTL_LIST) $(MACRO_MODELS)
 	slang --quiet -Werror --top jt_top $(addprefix -G ,$(PARAMS_$*)) -F $(RTL_LIST) $(MACRO_MODELS)
+
+lint-shp-full lint-shp-1k lint-shp-small: lint-shp-%:
+	verilator --lint-only -Wall --top-module jt_shp_top $(addprefix -G,$(PARAMS_shp_$*)) -F $(SHP_RTL_LIST) \
+	  $(MACRO_MODELS)
+	slang --quiet -Werror --top jt_shp_top $(addprefix -G ,$(PARAMS_shp_$*)) -F $(SHP_RTL_LIST) \
+	  $(MACRO_MODELS)
 
 # ELABORATION
 elab:
 	$(ELAB) --top jt_top $(addprefix -G,$(PARAMS_full)) -F $(RTL_LIST)
+	$(ELAB) --top jt_shp_top $(addprefix -G,$(PARAMS_shp_full)) -F $(SHP_RTL_LIST)
 
 # TESTS
+# Both blocks' lists run as one, unless TEST_LISTS names others.
+TEST_LISTS ?= $(TEST_LIST) $(SHP_TEST_LIST)
+
 test:
 	rm -rf $(BUILD_DIR)/test
+	mkdir -p $(BUILD_DIR)/test
+	cat $(TEST_LISTS) >$(BUILD_DIR)/test/all.list
 	PARAMS_full="$(addprefix -G,$(PARAMS_full))" PARAMS_1k="$(addprefix -G,$(PARAMS_1k))" \
 	  PARAMS_small="$(addprefix -G,$(PARAMS_small))" TB_LIST=$(TB_LIST) \
-	  $(TEST_RUNNER) $(TEST_LIST) $(BUILD_DIR)/test $(JOBS)
+	  PARAMS_shp_full="$(addprefix -G,$(PARAMS_shp_full))" PARAMS_shp_1k="$(addprefix -G,$(PARAMS_shp_1k))" \
+	  PARAMS_shp_small="$(addprefix -G,$(PARAMS_shp_small))" SHP_TB_LIST=$(SHP_TB_LIST) \
+	  $(TEST_RUNNER) $(BUILD_DIR)/test/all.list $(BUILD_DIR)/test $(JOBS)
 
 # SYNTHESIS
 synth: SYNTH_BUILD := full
 synth-1k: SYNTH_BUILD := 1k
+synth-shp: SYNTH_BUILD := shp_full
+synth-shp-1k: SYNTH_BUILD := shp_1k
+synth synth-1k: SYNTH_TOP := jt_top
+synth synth-1k: SYNTH_LIST := $(RTL_LIST)
+synth synth-1k: SYNTH_CONSTRAINTS := syn/jt_top.sdc
+synth-shp synth-shp-1k: SYNTH_TOP := jt_shp_top
+synth-shp synth-shp-1k: SYNTH_LIST := $(SHP_RTL_LIST)
+synth-shp synth-shp-1k: SYNTH_CONSTRAINTS := syn/jt_shp_top.sdc
 
-synth synth-1k:
+synth synth-1k synth-shp synth-shp-1k:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
 	rm -rf $(BUILD_DIR)/synth/$(SYNTH_BUILD)
 	mkdir -p $(BUILD_DIR)/synth/$(SYNTH_BUILD)
-	SYNTH_TOP=jt_top SYNTH_OUT=$(BUILD_DIR)/synth/$(SYNTH_BUILD) SYNTH_FILES=$(RTL_LIST) \
-	  SYNTH_SDC=syn/jt_top.sdc SYNTH_PARAMS="$(PARAMS_$(SYNTH_BUILD))" SYNTH_LIBS="$(SLOW_LIBS)" \
+	SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT=$(BUILD_DIR)/synth/$(SYNTH_BUILD) SYNTH_FILES=$(SYNTH_LIST) \
+	  SYNTH_SDC=$(SYNTH_CONSTRAINTS) SYNTH_PARAMS="$(PARAMS_$(SYNTH_BUILD))" SYNTH_LIBS="$(SLOW_LIBS)" \
 	  SYNTH_DONT_USE="$(DONT_USE)" SYNTH_THREADS=$(JOBS) \
 	  $(SYNTH) >$(BUILD_DIR)/synth/$(SYNTH_BUILD)/synth.log 2>&1; \
 	status=$$?; \

@@ -2,7 +2,13 @@
 set -eu
 
 table=dv/mutants/mutants.tsv
-units="ing swp csr mem haz acc dec cnt"
+
+# Each block draws from its own units' files.
+case ${BLOCK:-policer} in
+  policer) files="rtl/jt_ing.sv rtl/jt_swp.sv rtl/jt_csr.sv rtl/jt_mem.sv rtl/jt_haz.sv rtl/jt_acc.sv rtl/jt_dec.sv rtl/jt_cnt.sv" ;;
+  shaper) files=$(ls rtl/shaper/jt_shp_*.sv | grep -v -e _pkg.sv -e _top.sv -e _ram_) ;;
+  *) echo "BLOCK is policer or shaper" >&2; exit 2 ;;
+esac
 
 count=30
 rows=$(grep -c '^M' "$table" 2>/dev/null || true)
@@ -23,8 +29,7 @@ trap 'rm -rf "$work"' EXIT
 
 # CANDIDATE LINES
 # Comments, declarations, resets and lines without a mutable operator are left out.
-for unit in $units; do
-  file=rtl/jt_$unit.sv
+for file in $files; do
   [ -f "$file" ] || { echo "missing $file" >&2; exit 1; }
   awk -v file="$file" '
     {

@@ -16,7 +16,7 @@ make_copy() {
 # Result of one tests.list line in a copy: PASS, FAIL, BUILD, TIMEOUT or MISSING
 run_copy() {
   echo "$2" >"$1/mutant.list"
-  make -C "$1" --no-print-directory test TEST_LIST=mutant.list JOBS=1 \
+  make -C "$1" --no-print-directory test TEST_LISTS=mutant.list JOBS=1 \
     </dev/null >"$1/mutant.log" 2>&1 || true
   cut -d' ' -f1 "$1"/build/test/*/result 2>/dev/null || echo MISSING
 }
@@ -72,8 +72,8 @@ while IFS=$separator read -r id file line old new unit class test waiver; do
   if [ -z "$test" ]; then
     note="no catching test named"
   else
-    entry=$(awk -v name="$test" '{ sub(/#.*/, "") } $1 == name { print; exit }' dv/tests.list)
-    [ -n "$entry" ] || note="test $test is not in dv/tests.list"
+    entry=$(cat dv/tests.list dv/shaper/tests.list | awk -v name="$test" '{ sub(/#.*/, "") } $1 == name { print; exit }')
+    [ -n "$entry" ] || note="test $test is not in a test list"
   fi
 
   # An edit above the row moves its line. The old text is then taken only
