@@ -20,12 +20,19 @@ EOF2
     small) params=$PARAMS_small ;;
     1k) params=$PARAMS_1k ;;
     full) params=$PARAMS_full ;;
+    shp_small) params=$PARAMS_shp_small ;;
+    shp_1k) params=$PARAMS_shp_1k ;;
+    shp_full) params=$PARAMS_shp_full ;;
   esac
   case $build in
     unit/*)
       unit=${build#unit/}
       set -- -F "$root/dv/$build/files.f" --top "tb_$unit" \
         "--two-state=random:$seed" --two-state-module "$unit"
+      ;;
+    shp_*)
+      set -- -F "$root/rtl/shaper/jt_shp_sim.f" -F "$root/$SHP_TB_LIST" --top tb_shp $params \
+        "--two-state=random:$seed" --two-state-module jt_shp_top
       ;;
     *)
       set -- -F "$root/rtl/jt_sim.f" -F "$root/$TB_LIST" "$root/dv/tb/jt_regs_dpi.c" \
@@ -107,7 +114,7 @@ awk -v output="$output" '
     name = field[first]
     build = field[first + 1]
     seed = field[first + 2]
-    if (build !~ /^(small|1k|full|unit\/[A-Za-z0-9_]+)$/ || seed !~ /^[0-9]+$/) {
+    if (build !~ /^((shp_)?(small|1k|full)|unit\/[A-Za-z0-9_]+)$/ || seed !~ /^[0-9]+$/) {
       print FILENAME ":" NR ": bad build or seed in: " $0 > "/dev/stderr"
       bad = 1
       next
