@@ -461,7 +461,8 @@ After a commit the ``READ_*`` registers hold the new profile, the TAT after
 the commit and the flags of the target in the cycle of the slot, before the
 commit's own changes.
 
-The port's profile has no enable. A commit to the port applies its interval,
+The port's profile has no enable, and ``READ_CONTROL`` bit 0 reads as zero
+after a command to the port. A commit to the port applies its interval,
 tolerance and adjust, with or without refill, at the time of its slot.
 
 Read
