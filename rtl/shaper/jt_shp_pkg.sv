@@ -30,8 +30,10 @@ package jt_shp_pkg;
 
   // PIPELINE
   // Selection in S0, memory reads issued in S1, data in S4, dequeue port in
-  // S5, write-back at the end of S7.
+  // S5, write-back at the end of S7. The dequeue delay is for the testbenches.
+  // verilator lint_off UNUSEDPARAM
   localparam int DEQUEUE_DELAY = 5;  // selection cycle to dequeue port cycle
+  // verilator lint_on UNUSEDPARAM
   localparam int WRITEBACK_DELAY = 7;  // selection cycle to the write-back edge
   localparam int HOST_WAIT_LIMIT = 1024;
 
@@ -73,6 +75,9 @@ package jt_shp_pkg;
   // OP (built in S0, carried by every stage)
   // A dequeue names its queue and the queue's node. A host op names its queue
   // or its node, by target.
+  // The field keeps the specification's word, which the linter knows only as a
+  // C++ library name.
+  // verilator lint_off SYMRSVDWORD
   typedef struct packed {
     op_kind_e            kind;
     target_e             target;   // host ops
@@ -81,6 +86,7 @@ package jt_shp_pkg;
     logic                refill;   // commit with refill
     logic [TIME_W-1:0]   stamp;    // time base in the selection cycle
   } op_t;
+  // verilator lint_on SYMRSVDWORD
 
   // HOST OP REQUEST (registers to selector)
   typedef struct packed {
