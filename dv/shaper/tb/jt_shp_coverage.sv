@@ -1,0 +1,110 @@
+// Functional coverage of the shaper: what held a queue back, waits, commits and pauses.
+
+class jt_shp_coverage;
+  // LEVEL THAT HELD A QUEUE BACK
+  localparam int HELD_NONE = 0;
+  localparam int HELD_QUEUE = 1;
+  localparam int HELD_NODE = 2;
+  localparam int HELD_PORT = 3;
+  localparam int HELD_PAUSE = 4;
+  localparam int HELD_DISABLED = 5;
+  localparam int HELD_SERVICE = 6;
+
+  // COMMIT TARGET STATE
+  localparam int STATE_IDLE = 0;
+  localparam int STATE_HEAD = 1;
+  localparam int STATE_SERVICE = 2;
+  localparam int STATE_DEBT = 3;
+
+  int held;
+  int wait_bin;
+  int target;
+  int opcode;
+  int state;
+  int pause_bin;
+  bit pause_last_dequeue;
+  bit pause_host;
+
+  // Own tallies, because some simulators report no covergroup figures.
+  int unsigned held_hits[7][6];
+  int unsigned commit_hits[3][3][4];
+  int unsigned pause_hits[4][2];
+
+  covergroup held_cg;
+    held_cp: coverpoint held {bins level[] = {[HELD_NONE : HELD_SERVICE]};}
+    wait_cp: coverpoint wait_bin {bins length[] = {[0 : 5]};}
+    held_wait: cross held_cp, wait_cp;
+  endgroup
+
+  covergroup commit_cg;
+    target_cp: coverpoint target {bins queue = {0}; bins node = {1}; bins port = {2};}
+    opcode_cp: coverpoint opcode {bins commit = {1}; bins refill = {2}; bins read = {3};}
+    state_cp: coverpoint state {bins idle = {0}; bins head = {1}; bins service = {2}; bins debt = {3};}
+    target_opcode_state: cross target_cp, opcode_cp, state_cp;
+  endgroup
+
+  covergroup pause_cg;
+    length_cp: coverpoint pause_bin {bins length[] = {[0 : 3]};}
+    last_cp: coverpoint pause_last_dequeue;
+    host_cp: coverpoint pause_host;
+    length_last: cross length_cp, last_cp;
+  endgroup
+
+  function new();
+    held_cg = new();
+    commit_cg = new();
+    pause_cg = new();
+  endfunction
+
+  static function int bin_of_wait(longint unsigned cycles);
+    if (cycles <= 2) return 0;
+    if (cycles <= 8) return 1;
+    if (cycles <= 32) return 2;
+    if (cycles <= 256) return 3;
+    if (cycles <= 2048) return 4;
+    return 5;
+  endfunction
+
+  // A dequeue, with what last held its queue back and how long its head waited.
+  function void sample_dequeue(int held, longint unsigned wait_cycles);
+    this.held = held;
+    wait_bin = bin_of_wait(wait_cycles);
+    held_cg.sample();
+    held_hits[held][wait_bin]++;
+  endfunction
+
+  function void sample_command(int target, int opcode, int state);
+    this.target = target;
+    this.opcode = opcode;
+    this.state = state;
+    commit_cg.sample();
+    commit_hits[target][opcode-1][state]++;
+  endfunction
+
+  function void sample_pause(longint unsigned length, bit last_dequeue, bit host);
+    pause_bin = (length <= 1) ? 0 : (length <= 7) ? 1 : (length <= 63) ? 2 : 3;
+    pause_last_dequeue = last_dequeue;
+    pause_host = host;
+    pause_cg.sample();
+    pause_hits[pause_bin][last_dequeue]++;
+  endfunction
+
+  function void report();
+    int unsigned held_seen = 0;
+    int unsigned commit_seen = 0;
+    int unsigned pause_seen = 0;
+    foreach (held_hits[h, w]) if (held_hits[h][w] != 0) held_seen++;
+    foreach (commit_hits[t, o, s]) if (commit_hits[t][o][s] != 0) commit_seen++;
+    foreach (pause_hits[l, d]) if (pause_hits[l][d] != 0) pause_seen++;
+    $display("coverage: held x wait %0d of 42, command x state %0d of 36, pause x last %0d of 8",
+             held_seen, commit_seen, pause_seen);
+    if (!$test$plusargs("COVERAGE_DETAIL")) return;
+    foreach (held_hits[h, w])
+    if (held_hits[h][w] == 0) $display("coverage: not hit held %0d wait bin %0d", h, w);
+    foreach (commit_hits[t, o, s])
+    if (commit_hits[t][o][s] == 0)
+      $display("coverage: not hit target %0d opcode %0d state %0d", t, o + 1, s);
+    foreach (pause_hits[l, d])
+    if (pause_hits[l][d] == 0) $display("coverage: not hit pause bin %0d last %0d", l, d);
+  endfunction
+endclass
