@@ -166,11 +166,12 @@ Host slots
 ~~~~~~~~~~
 
 A host command that touches the queue, node or port state (commit and read)
-takes a slot: a cycle in which no queue is selected. It takes the first cycle
-with no selectable queue after it is requested, and if it has waited 1,024
-cycles it takes the next cycle whatever the traffic, in which case no queue is
-selected in that cycle. Host slots therefore cost at most one dequeue in
-1,024 cycles.
+takes a slot: a cycle in which no queue is selected. The command can take its
+slot from the first cycle in which the response to its ``COMMAND`` write is
+valid. It takes the first such cycle with no selectable queue, and once it has
+waited 1,024 cycles it takes the next cycle whatever the traffic, in which case
+no queue is selected in that cycle. Host slots therefore cost at most one
+dequeue in 1,024 cycles.
 
 Ops are ordered by the cycle of their selection or slot. An op sees the effect
 of every op with an earlier cycle and of none with a later one, whatever their
@@ -275,7 +276,12 @@ calendar) becomes selectable at most L max clocks after it is due.
 
 A commit that moves a TAT, earlier or later, needs no calendar change: the
 old entry is re-checked against the newest wake time when its slot comes, and
-the entity is released or put back. An entity that is disabled, or a queue that
+the entity is released or put back. Because an entity keeps that one entry, a
+refill that moves its TAT earlier can leave the entry far ahead of the entity's
+next wake. A wake that follows such a refill, until the old entry has come up,
+can therefore be late by up to one calendar span plus L max, 32 S + L max
+clocks. Dequeues only move TATs later, so the bound L max holds for every other
+wake. An entity that is disabled, or a queue that
 has a dequeue in flight, is dropped from the calendar when its entry comes up.
 Enabling an entity by commit sets its ok flag or puts it on the calendar at the
 commit's write-back.

@@ -59,9 +59,9 @@ localparam int JT_SHP_LENGTH_MIXED = 0;
 localparam int JT_SHP_LENGTH_SHORT = 1;
 localparam int JT_SHP_LENGTH_LONG = 2;
 
-// A slot is taken at the first idle cycle at most this many cycles after the command's response
-// rises. The specification leaves the request path's delay open.
-localparam int JT_SHP_REQUEST_LAG = 2;
+// A slot is taken at the first idle cycle from the cycle the command's response rises, so the
+// request path adds no delay.
+localparam int JT_SHP_REQUEST_LAG = 0;
 
 localparam longint JT_SHP_NEVER = 64'sh3FFF_FFFF_FFFF_FFFF;
 
