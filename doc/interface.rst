@@ -44,7 +44,8 @@ the default. Tests also run a 1,024-meter build and a small build.
 Ports
 -----
 
-Every port is synchronous to ``clk``.
+Every port is synchronous to ``clk``. Every output is driven by a register, so
+no path runs from an input to an output within a cycle.
 
 .. list-table::
    :header-rows: 1
@@ -518,15 +519,20 @@ it had no effect at all.
   is raised is counted after the clear, so none is lost.
 - Reserved bits of ``CONTROL`` and ``COMMAND`` are ignored.
 
-The slave takes one write and one read at a time. A write takes effect at the
-clock edge that raises its response, so the register holds the new value in
-the first cycle BVALID is high. A read samples the register at the clock edge
-that raises its response, so it returns the value of the cycle before RVALID
-rises. A read and a write whose responses rise at the same edge therefore see
-the read return the old value. A descriptor taken in the first cycle of a
-``CONTROL`` or ``METER_LIMIT`` write's response already sees the new value. A read of ``STATUS`` after the
-response to a command write returns ``CMD_BUSY`` set unless the command has
-already completed.
+The slave takes one write and one read at a time. From the second cycle after
+reset (see Reset), each of ``AWREADY``, ``WREADY`` and ``ARREADY`` is high
+exactly while its channel holds no request. It falls at the clock edge that
+takes a request and rises again at the edge where the response to it is taken.
+
+A write takes effect at the clock edge that raises its response, so the
+register holds the new value in the first cycle BVALID is high. A read samples
+the register at the clock edge that raises its response, so it returns the
+value of the cycle before RVALID rises. A read and a write whose responses rise
+at the same edge therefore see the read return the old value. A descriptor
+taken in the first cycle of a ``CONTROL`` or ``METER_LIMIT`` write's response
+already sees the new value. A read of ``STATUS`` after the response to a
+command write returns ``CMD_BUSY`` set unless the command has already
+completed.
 
 Commands
 --------
@@ -637,9 +643,12 @@ and starts init. Profile, bucket and counter memories are not reset, but init
 overwrites them. While ``rst_n`` is low no descriptor is taken and no AXI
 handshake completes, because the ready and valid outputs are low.
 
-In the first cycle after reset is released a descriptor is taken and passes
-with its pre-color (``ENABLE`` is clear), and an AXI access is accepted and
-completes normally.
+The first cycle after reset is the cycle that ends with the first rising edge
+of ``clk`` at which ``rst_n`` is high. A descriptor offered in it is taken and
+passes with its pre-color (``ENABLE`` is clear). The AXI readies are still low
+in that cycle and rise at its closing edge. An AXI request offered in the first
+cycle after reset and held is therefore taken at the end of the second cycle,
+and the access then completes normally.
 
 Where requests meet
 -------------------

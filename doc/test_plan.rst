@@ -98,9 +98,10 @@ Features
        init, time loads, resets and overlapping host accesses
      - ``soak`` (500 rounds of actions drawn from the seed)
      - none of its own
-   * - Reset under traffic and an access in the first cycle after it
-       (Reset)
-     - ``reset_traffic``, ``reset_mid_traffic``
+   * - Reset under traffic, and an access offered in the first cycle after
+       it and taken in the second (Reset)
+     - ``reset_traffic``, ``reset_mid_traffic``, ``soak``, and the ready
+       assertions of the host interface and the bound checker in every test
      - ``cover_reset_under_traffic``, ``cover_reset_with_verdict``
 
 Cover points

@@ -183,6 +183,8 @@ module jt_csr
   logic                            read_response_valid;
   logic           [AXI_DATA_W-1:0] read_data;
   logic           [           1:0] read_response;
+  logic                            write_response_taken;
+  logic                            read_response_taken;
 
   logic                            write_fire;
   logic                            write_ok;
@@ -237,14 +239,12 @@ module jt_csr
   logic                            write_profile_ebs;
 
   // WRITE CHANNELS
-  // The readies are gated with rst_n so that nothing is accepted in reset and an
-  // access offered in the first cycle after reset is accepted at once.
-  assign s_axi_awready = rst_n && !write_address_full;
-  assign s_axi_wready = rst_n && !write_data_full;
+  // The three readies are registers, so that no input reaches an output in the
+  // same cycle. They are set under READY REGISTERS.
   assign s_axi_bvalid = write_response_valid;
-  assign s_axi_bresp = write_response;
+  assign s_axi_bresp  = write_response;
 
-  assign write_fire = write_address_full && write_data_full && !write_response_valid;
+  assign write_fire   = write_address_full && write_data_full && !write_response_valid;
   assign write_commit = write_fire && write_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,7 +325,6 @@ module jt_csr
   assign write_profile_ebs = write_commit && write_address == ADDR_PROFILE_EBS;
 
   // READ CHANNELS
-  assign s_axi_arready = rst_n && !read_address_full;
   assign s_axi_rvalid = read_response_valid;
   assign s_axi_rdata = read_data;
   assign s_axi_rresp = read_response;
@@ -356,6 +355,31 @@ module jt_csr
     end else if (s_axi_rready) begin
       read_response_valid <= 1'b0;
     end
+  end
+
+  // READY REGISTERS
+  // A ready is low in reset and in the first cycle after it, and then shows that
+  // its channel register is empty. It falls with its own handshake and rises at
+  // the edge that takes the response.
+  assign write_response_taken = write_response_valid && s_axi_bready;
+  assign read_response_taken  = read_response_valid && s_axi_rready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s_axi_awready <= 1'b0;
+    else if (s_axi_awvalid && s_axi_awready) s_axi_awready <= 1'b0;
+    else if (write_response_taken || !write_address_full) s_axi_awready <= 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s_axi_wready <= 1'b0;
+    else if (s_axi_wvalid && s_axi_wready) s_axi_wready <= 1'b0;
+    else if (write_response_taken || !write_data_full) s_axi_wready <= 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s_axi_arready <= 1'b0;
+    else if (s_axi_arvalid && s_axi_arready) s_axi_arready <= 1'b0;
+    else if (read_response_taken || !read_address_full) s_axi_arready <= 1'b1;
   end
 
   // READ DECODE

@@ -102,6 +102,16 @@ interface jt_axi_if #(
       rst_n === 1'b0
   )) |-> !(awready || wready || bvalid || arready || rvalid));
 
+  // READIES
+  // Low in the first cycle after reset, then high exactly while the channel holds no request
+  a_ready_first_cycle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    !released |-> !(awready || wready || arready));
+  a_ready_when_empty :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    released |-> awready == (aw_count == b_count) && wready == (w_count == b_count) &&
+      arready == (ar_count == r_count));
+
   // LEGAL RESPONSES
   a_bresp_legal :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) bvalid |-> (bresp == 2'b00 || bresp == 2'b10));

@@ -133,6 +133,19 @@ module jt_csr_checker
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // READIES
+  // Every ready is low in the first cycle after reset and high in the second.
+  // From then on it is high exactly while its channel holds no request.
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$past(rst_n) |-> !s_axi_awready && !s_axi_wready && !s_axi_arready ##1
+      s_axi_awready && s_axi_wready && s_axi_arready);
+  a_ready_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |->
+      s_axi_awready == (write_addresses == 2'd0) && s_axi_wready == (write_datas == 2'd0) &&
+      s_axi_arready == (reads == 2'd0));
+
   // MASTER RULES
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)

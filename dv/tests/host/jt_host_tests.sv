@@ -1527,7 +1527,7 @@ class jt_host_reset_mid_traffic extends jt_host_test;
     jt_host_event event_item;
     int meters[$];
     int first_cycle_packets = 0;
-    int first_cycle_accesses = 0;
+    int second_cycle_accesses = 0;
     int saved_load;
 
     quiet_traffic();
@@ -1600,7 +1600,8 @@ class jt_host_reset_mid_traffic extends jt_host_test;
       env.axi_vif.rst_n = 1;
       host.mark_edge();
 
-      // Access in the first cycle after release, beside the sample of the first descriptor
+      // Access offered in the first cycle after release, beside the sample of the first
+      // descriptor. The readies are low in that cycle, so the access is taken in the second.
       fork
         if (round % 2 == 0) begin
           host.read(host.reg_offset("ID"), data, resp);
@@ -1617,9 +1618,9 @@ class jt_host_reset_mid_traffic extends jt_host_test;
         end
       join
       env.drv.load_percent = saved_load;
-      if (host.request_cycle == env.axi_vif.release_cycle) first_cycle_accesses++;
+      if (host.request_cycle == env.axi_vif.release_cycle + 1) second_cycle_accesses++;
       check_value("cycle of the first access after reset", host.request_cycle,
-                  env.axi_vif.release_cycle);
+                  env.axi_vif.release_cycle + 1);
       if (round % 2 == 1) read_named("SWEEP_INTERVAL", 7);
       if (valid_first && !hold_first) begin
         first_cycle_packets++;
@@ -1642,8 +1643,8 @@ class jt_host_reset_mid_traffic extends jt_host_test;
       finish_traffic();
       env.snapshot_meter(hot);
     end
-    $display("%s: descriptor in the first cycle after %0d of 6 resets, access in %0d",
-             env.test_name, first_cycle_packets, first_cycle_accesses);
+    $display("%s: descriptor in the first cycle after %0d of 6 resets, %0d accesses in the second",
+             env.test_name, first_cycle_packets, second_cycle_accesses);
     check(first_cycle_packets >= 4, "too few resets with a descriptor in their first cycle");
     env.check_all_meters();
     env.check_late_clear();

@@ -450,7 +450,7 @@ class jt_test_soak extends jt_top_test;
   endtask
 
   // RESET
-  // The first access after the release is offered in the first cycle.
+  // The first access after the release is offered in the first cycle and taken in the second.
   task first_access();
     bit [31:0] data;
     bit [ 1:0] response;
@@ -466,9 +466,9 @@ class jt_test_soak extends jt_top_test;
       if (response != 2'b00)
         env.fail($sformatf("SWEEP_INTERVAL write after reset answered %0d", response));
     end
-    if (env.host.request_cycle != env.axi_vif.release_cycle)
+    if (env.host.request_cycle != env.axi_vif.release_cycle + 1)
       env.fail($sformatf(
-               "first access after reset taken in cycle %0d, reset released in cycle %0d",
+               "first access after reset taken in cycle %0d, first cycle after reset %0d",
                env.host.request_cycle,
                env.axi_vif.release_cycle
                ));
