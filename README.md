@@ -159,19 +159,19 @@ synthesis but before placement, so it is an estimate until layout.
 
 | Figure | Full size (`make synth`) | 1,024 meters (`make synth-1k`) |
 | --- | --- | --- |
-| Worst setup slack | +274.3 ps | +699.4 ps |
-| Worst path | hold input to a counter read-mux register | hold input to a state read register |
-| Cells | 208,325 | 47,182 |
+| Worst setup slack | +314.2 ps | +699.4 ps |
+| Worst path | hold input to a counter read-mux register | hold input to a counter macro write enable |
+| Cells | 205,229 | 49,176 |
 | Macros | 3,632 (48 fakeram7_2048x39, 3,584 fakeregfile_64x64) | 115 (3 and 112) |
 
 Worst endpoint slack by unit at full size (`make synth`), in ps:
 
 | ing | swp | csr | mem | haz | acc | dec | cnt |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| 554.5 | 522.3 | 486.4 | 274.3 | 559.6 | 468.2 | 504.9 | 456.4 |
+| 548.0 | 500.2 | 474.3 | 314.2 | 503.7 | 492.5 | 494.7 | 465.5 |
 
 The same-meter loop closes in one cycle, because no endpoint of jt_dec has
-less than 504 ps of slack.
+less than 494 ps of slack.
 
 ### Layout at 1,024 meters
 
@@ -185,27 +185,27 @@ passes.
 
 | Criterion | Result (`make pnr`) | Target |
 | --- | --- | --- |
-| Nets routed | 67,669 of 67,669 | all |
+| Nets routed | 70,519 of 70,519 | all |
 | Router DRC violations | 0 | 0 |
-| Setup slack, WC / BC | +60.9 ps / +261.5 ps | at least 0 at 3,000 ps |
-| Hold slack, WC / BC | +62.3 ps / +20.2 ps | at least 0 |
-| Hold input to 8,890 flops, setup WC / BC | +378.0 ps / +530.4 ps | at least 0 with a 2,000 ps input delay |
-| Hold input to 230 macro enables, setup WC / BC | +418.5 ps / +526.9 ps | at least 0 with a 2,000 ps input delay |
-| Hold input, hold slack WC / BC | +76.3 ps / +161.5 ps (worst of flops and macros) | at least 0 |
+| Setup slack, WC / BC | +469.2 ps / +563.8 ps | at least 0 at 3,000 ps |
+| Hold slack, WC / BC | +59.4 ps / +23.6 ps | at least 0 |
+| Hold input to 8,889 flops, setup WC / BC | +469.2 ps / +576.0 ps | at least 0 with a 2,000 ps input delay |
+| Hold input to 230 macro enables, setup WC / BC | +506.0 ps / +563.8 ps | at least 0 with a 2,000 ps input delay |
+| Hold input, hold slack WC / BC | +110.5 ps / +166.7 ps (worst of flops and macros) | at least 0 |
 | Slew, capacitance and fan-out violations | 0 | 0 |
 | Synthesized and routed netlists equal to the RTL | both proved | proved |
 | Gate-level smoke test from X, synthesized and routed netlists | both pass, control outputs known after reset | pass |
 
-The worst setup path at WC runs from `rst_n` to `s_axi_arready`. The layout
-has 51,894 standard cells and 115 macros on a 355 um by 355 um die, and the
-flow takes about two and a half minutes on 4 cores.
+The worst setup path at WC runs from the hold input to a state register of
+jt_dec. The layout has 54,782 standard cells and 115 macros on a 356 um by
+356 um die, and the layout step takes about four minutes with 6 threads.
 
 ## Known issues
 
 - The full size is synthesized and timed but not laid out, as the
   requirements set. Its hold input reaches about 14,000 flops and 7,200 macro
-  enables, and its slack of +274.3 ps is a synthesis estimate. At 1,024 meters
-  the hold path lost about 320 ps between synthesis and the routed layout, so
+  enables, and its slack of +314.2 ps is a synthesis estimate. At 1,024 meters
+  the hold path lost about 230 ps between synthesis and the routed layout, so
   the full-size hold tree may not meet its 800 ps budget in layout.
 - A full-size layout would also need a few buffered constants for the
   macros' write masks, which now take one tie cell per pin (about 229,000).
