@@ -244,8 +244,9 @@ flags follow the TATs with a delay, so that the checks below are one-sided.
   B + R x t plus D + 1 = 8 packets in any interval t, and a queue at most
   B + R x t plus one packet.
 
-A write-back sets the entity's ok flag when its new TAT is due at the time of
-the write-back cycle, and clears it otherwise. A dequeue's write-back does this
+Selecting a queue clears its ok flag. A write-back sets the entity's ok flag
+when its new TAT is due at the time of the write-back cycle, and clears it
+otherwise. A dequeue's write-back does this
 for its queue and its node, a commit's for its queue or node. An entity left in
 debt is put on its calendar and its ok flag is set again by the calendar once
 it is due (see Calendar).
@@ -411,8 +412,9 @@ it had no effect at all.
 - A write to a profile register with a reserved bit set is refused with
   SLVERR.
 - A write to ``DUPLICATE_COUNT`` or ``RANGE_COUNT`` sets it to zero, whatever
-  the data. A head counted in the cycle the clear takes effect is counted after
-  the clear.
+  the data. A dropped head is counted at the end of the cycle after it is
+  offered, so a head offered in the cycle before the clear's response rises, or
+  later, is counted after the clear.
 - Reserved bits of ``COMMAND`` are ignored.
 
 The slave takes one write and one read at a time. ``awready``, ``wready`` and
@@ -516,7 +518,8 @@ Meetings on one queue, node or slot
    * - a write-back and the calendar's check of the same entity in one cycle
      - the check uses the write-back's wake time; the entity ends up either due
        with its ok flag set, or in debt with exactly one entry
-   * - the calendar's check of a queue with a dequeue in flight
+   * - the calendar's check of a queue with a dequeue in flight, with no
+       write-back of that queue in the same cycle
      - the entry is dropped, and the dequeue's write-back decides
    * - a pause and a selection
      - a selection in the cycle after the pause is first seen high does not
