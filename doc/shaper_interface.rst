@@ -412,9 +412,9 @@ it had no effect at all.
 - A write to a profile register with a reserved bit set is refused with
   SLVERR.
 - A write to ``DUPLICATE_COUNT`` or ``RANGE_COUNT`` sets it to zero, whatever
-  the data. A dropped head is counted at the end of the cycle after it is
-  offered, so a head offered in the cycle before the clear's response rises, or
-  later, is counted after the clear.
+  the data. A dropped head is counted at the edge that ends the cycle after
+  it is offered. When the clear takes effect at the edge that ends cycle c,
+  heads offered in cycle c - 1 or later are counted after the clear.
 - Reserved bits of ``COMMAND`` are ignored.
 
 The slave takes one write and one read at a time. ``awready``, ``wready`` and
