@@ -95,13 +95,23 @@ module jt_shp_sel
   op_t                       op_s0;
   flags_t                    target_flags;
 
+  // The index of an event is a datapath field that can be unknown while its
+  // valid is low, so each bit is gated by the valid rather than shifted in.
   function automatic logic [NUM_QUEUES-1:0] queue_onehot(logic valid,
                                                          logic [QUEUE_INDEX_W-1:0] index);
-    return NUM_QUEUES'(valid) << index;
+    logic [NUM_QUEUES-1:0] bits;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      bits[queue] = valid && index == QUEUE_INDEX_W'(queue);
+    end
+    return bits;
   endfunction
 
   function automatic logic [NUM_NODES-1:0] node_onehot(logic valid, logic [NODE_INDEX_W-1:0] index);
-    return NUM_NODES'(valid) << index;
+    logic [NUM_NODES-1:0] bits;
+    for (int node = 0; node < NUM_NODES; node++) begin
+      bits[node] = valid && index == NODE_INDEX_W'(node);
+    end
+    return bits;
   endfunction
 
   // Positions whose index has the given bit set, for one-hot to binary encoding

@@ -1,4 +1,4 @@
-// Assertions across units: an enabled entity in debt is always accounted for.
+// Assertions across units: an enabled entity in debt is always accounted for, and control is never unknown.
 // Whole structs are taken and only some of their fields are read.
 // verilator lint_off UNUSEDSIGNAL
 module jt_shp_top_checker
@@ -17,7 +17,25 @@ module jt_shp_top_checker
     input logic [ NUM_NODES-1:0] node_ok,
     input logic [ NUM_NODES-1:0] node_enable,
     input logic [NUM_QUEUES-1:0] qcal_sel_calendar,
-    input logic [ NUM_NODES-1:0] ncal_sel_calendar
+    input logic [ NUM_NODES-1:0] ncal_sel_calendar,
+
+    // CONTROL BETWEEN UNITS
+    input logic       [NUM_QUEUES-1:0] queue_head,
+    input writeback_t                  upd_queue_wb,
+    input writeback_t                  upd_node_wb,
+    input release_t   [   WALKERS-1:0] qcal_sel_release,
+    input release_t   [   WALKERS-1:0] ncal_sel_release,
+    input logic                        upd_sel_port_ok,
+    input logic                        mem_init_busy,
+    input logic                        csr_sel_host_valid,
+    input host_op_t                    csr_sel_host_op,
+    input logic                        sel_csr_host_grant,
+    input logic                        upd_csr_done,
+    input readback_t                   upd_csr_readback,
+    input flags_t                      sel_csr_read_flags,
+    input logic                        shp_qm_deq_valid,
+    input logic       [   QUEUE_W-1:0] shp_qm_deq_queue,
+    input logic       [  LENGTH_W-1:0] shp_qm_deq_length
 );
 
   // The linter takes disable iff as a synchronous use of rst_n.
@@ -29,23 +47,30 @@ module jt_shp_top_checker
   localparam int QUEUE_INDEX_W = index_bits(NUM_QUEUES);
   localparam int NODE_INDEX_W = index_bits(NUM_NODES);
 
-  op_t                  window        [IN_FLIGHT];  // entry 0 is this cycle's S1
+  op_t                   window          [    IN_FLIGHT];  // entry 0 is this cycle's S1
+  op_t                   window_r        [1:IN_FLIGHT-1];
   logic [NUM_QUEUES-1:0] queue_in_flight;
   logic [ NUM_NODES-1:0] node_in_flight;
   logic [NUM_QUEUES-1:0] queue_lost;
   logic [ NUM_NODES-1:0] node_lost;
 
-  assign window[0] = sel_op_s1;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 1; stage < IN_FLIGHT; stage++) begin
-        window[stage] <= '0;
+        window_r[stage] <= '0;
       end
     end else begin
-      for (int stage = 1; stage < IN_FLIGHT; stage++) begin
-        window[stage] <= window[stage-1];
+      window_r[1] <= sel_op_s1;
+      for (int stage = 2; stage < IN_FLIGHT; stage++) begin
+        window_r[stage] <= window_r[stage-1];
       end
+    end
+  end
+
+  always_comb begin
+    window[0] = sel_op_s1;
+    for (int stage = 1; stage < IN_FLIGHT; stage++) begin
+      window[stage] = window_r[stage];
     end
   end
 
@@ -56,7 +81,7 @@ module jt_shp_top_checker
     for (int stage = 0; stage < IN_FLIGHT; stage++) begin
       if (window[stage].kind == OP_DEQUEUE) begin
         queue_in_flight[window[stage].queue[QUEUE_INDEX_W-1:0]] = 1'b1;
-        node_in_flight[window[stage].node[NODE_INDEX_W-1:0]]   = 1'b1;
+        node_in_flight[window[stage].node[NODE_INDEX_W-1:0]] = 1'b1;
       end else if (window[stage].kind != OP_BUBBLE) begin
         if (window[stage].target == TARGET_QUEUE) begin
           queue_in_flight[window[stage].queue[QUEUE_INDEX_W-1:0]] = 1'b1;
@@ -83,6 +108,63 @@ module jt_shp_top_checker
   assert property (@(posedge clk) disable iff (!rst_n) node_lost == '0)
   else $error("%m: enabled nodes in debt with no entry: %h", node_lost);
 
+  // KNOWN CONTROL
+  // Memories and datapath registers start unknown, so every flag and valid,
+  // and every field that a valid qualifies, must be known from the first
+  // cycle after reset. These can only fail in a four-state run.
+  logic flags_unknown;
+  logic op_unknown;
+  logic writeback_unknown;
+  logic release_unknown;
+  logic host_unknown;
+  logic dequeue_unknown;
+
+  always_comb begin
+    flags_unknown = $isunknown({queue_head, queue_ok, queue_service, queue_enable, node_ok});
+    flags_unknown |= $isunknown({node_enable, qcal_sel_calendar, ncal_sel_calendar});
+    flags_unknown |= $isunknown({upd_sel_port_ok, mem_init_busy, sel_csr_read_flags});
+
+    op_unknown = $isunknown(sel_op_s1.kind) ||
+        (sel_op_s1.kind != OP_BUBBLE && $isunknown(sel_op_s1));
+
+    writeback_unknown = $isunknown({upd_queue_wb.valid, upd_node_wb.valid}) ||
+        (upd_queue_wb.valid && $isunknown(upd_queue_wb)) ||
+        (upd_node_wb.valid && $isunknown(upd_node_wb));
+
+    release_unknown = 1'b0;
+    for (int walker = 0; walker < WALKERS; walker++) begin
+      release_unknown |= $isunknown(
+          {qcal_sel_release[walker].valid, ncal_sel_release[walker].valid}
+      );
+      release_unknown |= qcal_sel_release[walker].valid && $isunknown(qcal_sel_release[walker]);
+      release_unknown |= ncal_sel_release[walker].valid && $isunknown(ncal_sel_release[walker]);
+    end
+
+    host_unknown = $isunknown({csr_sel_host_valid, sel_csr_host_grant, upd_csr_done}) ||
+        (csr_sel_host_valid && $isunknown(csr_sel_host_op)) ||
+        (upd_csr_done && $isunknown(upd_csr_readback));
+
+    dequeue_unknown = $isunknown({shp_qm_deq_valid, shp_qm_deq_queue, shp_qm_deq_length});
+  end
+
+  a_flags_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !flags_unknown);
+
+  a_op_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !op_unknown);
+
+  a_writeback_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !writeback_unknown);
+
+  a_release_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !release_unknown);
+
+  a_host_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !host_unknown);
+
+  a_dequeue_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !dequeue_unknown);
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule
@@ -91,14 +173,30 @@ endmodule
 bind jt_shp_top jt_shp_top_checker #(
     .NUM_QUEUES(NUM_QUEUES)
 ) u_top_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .sel_op_s1        (sel_op_s1),
-    .queue_ok         (u_sel.ok),
-    .queue_service    (u_sel.service),
-    .queue_enable     (u_sel.enable),
-    .node_ok          (u_sel.node_ok),
-    .node_enable      (u_sel.node_enable),
-    .qcal_sel_calendar(qcal_sel_calendar),
-    .ncal_sel_calendar(ncal_sel_calendar)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sel_op_s1         (sel_op_s1),
+    .queue_ok          (u_sel.ok),
+    .queue_service     (u_sel.service),
+    .queue_enable      (u_sel.enable),
+    .node_ok           (u_sel.node_ok),
+    .node_enable       (u_sel.node_enable),
+    .qcal_sel_calendar (qcal_sel_calendar),
+    .ncal_sel_calendar (ncal_sel_calendar),
+    .queue_head        (u_sel.head),
+    .upd_queue_wb      (upd_queue_wb),
+    .upd_node_wb       (upd_node_wb),
+    .qcal_sel_release  (qcal_sel_release),
+    .ncal_sel_release  (ncal_sel_release),
+    .upd_sel_port_ok   (upd_sel_port_ok),
+    .mem_init_busy     (mem_init_busy),
+    .csr_sel_host_valid(csr_sel_host_valid),
+    .csr_sel_host_op   (csr_sel_host_op),
+    .sel_csr_host_grant(sel_csr_host_grant),
+    .upd_csr_done      (upd_csr_done),
+    .upd_csr_readback  (upd_csr_readback),
+    .sel_csr_read_flags(sel_csr_read_flags),
+    .shp_qm_deq_valid  (shp_qm_deq_valid),
+    .shp_qm_deq_queue  (shp_qm_deq_queue),
+    .shp_qm_deq_length (shp_qm_deq_length)
 );

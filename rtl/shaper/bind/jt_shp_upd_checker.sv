@@ -233,9 +233,12 @@ module jt_shp_upd_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         update_s6[bucket] == UPDATE_REFILL |-> next == clamp);
 
+    // Only a host op on this bucket uses a kept TAT. Bubbles and ops on other
+    // targets carry read data that can be unknown before the first read.
     a_keep :
     assert property (@(posedge clk) disable iff (!rst_n)
-        update_s6[bucket] == UPDATE_KEEP |-> next == base);
+        update_s6[bucket] == UPDATE_KEEP && shadow_r[5].kind inside {OP_COMMIT, OP_READ} &&
+        shadow_r[5].target == target_e'(bucket) |-> next == base);
   end
 
   // PORT BUCKET
