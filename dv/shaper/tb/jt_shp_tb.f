@@ -10,5 +10,9 @@ jt_shp_env.sv
 jt_shp_test_base.sv
 jt_shp_tests.sv
 ../tests/basic/jt_shp_basic_tests.sv
+../tests/directed/jt_shp_directed_base.sv
+../tests/directed/jt_shp_directed_tests.sv
+../tests/directed/jt_shp_limit_tests.sv
+../tests/directed/jt_shp_measure_tests.sv
 jt_shp_test_list.sv
 tb_shp.sv
