@@ -24,15 +24,20 @@ EOF2
     shp_1k) params=$PARAMS_shp_1k ;;
     shp_full) params=$PARAMS_shp_full ;;
   esac
+  # A run with +FOUR_STATE starts from X instead of a random two-state start.
+  start_state=two
+  case " $plusargs " in
+    *" +FOUR_STATE "*) start_state=four ;;
+  esac
   case $build in
     unit/*)
       unit=${build#unit/}
-      set -- -F "$root/dv/$build/files.f" --top "tb_$unit" \
-        "--two-state=random:$seed" --two-state-module "$unit"
+      set -- -F "$root/dv/$build/files.f" --top "tb_$unit"
+      [ "$start_state" = four ] || set -- "$@" "--two-state=random:$seed" --two-state-module "$unit"
       ;;
     shp_*)
-      set -- -F "$root/rtl/shaper/jt_shp_sim.f" -F "$root/$SHP_TB_LIST" --top tb_shp $params \
-        "--two-state=random:$seed" --two-state-module jt_shp_top
+      set -- -F "$root/rtl/shaper/jt_shp_sim.f" -F "$root/$SHP_TB_LIST" --top tb_shp $params
+      [ "$start_state" = four ] || set -- "$@" "--two-state=random:$seed" --two-state-module jt_shp_top
       ;;
     *)
       set -- -F "$root/rtl/jt_sim.f" -F "$root/$TB_LIST" "$root/dv/tb/jt_regs_dpi.c" \
