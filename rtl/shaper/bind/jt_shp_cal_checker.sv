@@ -34,6 +34,7 @@ module jt_shp_cal_checker
     // SLOTS
     input logic                        advance,
     input logic                        take,
+    input logic [TIME_W-SLOT_SHIFT-1:0] walk_slot,
     input logic [          RING_W-1:0] walk_ring,
     input logic [       CAL_SLOTS-1:0] occupied_list0,
     input logic [       CAL_SLOTS-1:0] occupied_list1,
@@ -306,8 +307,42 @@ module jt_shp_cal_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0({pending_valid, walker_reinsert_pop}));
 
+  // WALKER BACKLOG
+  // Slots whose last clock has passed and that the walkers have not taken yet
+  longint unsigned backlog;
+  int unsigned     backlog_hits[6];
+
+  assign backlog = csr_time[TIME_W-1:SLOT_SHIFT] - walk_slot;
+
+  covergroup backlog_cg @(posedge clk iff rst_n);
+    backlog_cp: coverpoint backlog {
+      bins current = {0};
+      bins one = {1};
+      bins few = {[2 : 3]};
+      bins several = {[4 : 15]};
+      bins many = {[16 : 63]};
+      bins deep = {[64 : $]};
+    }
+  endgroup
+
+  backlog_cg backlog_cover = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (backlog == 0) backlog_hits[0]++;
+      else if (backlog == 1) backlog_hits[1]++;
+      else if (backlog <= 3) backlog_hits[2]++;
+      else if (backlog <= 15) backlog_hits[3]++;
+      else if (backlog <= 63) backlog_hits[4]++;
+      else backlog_hits[5]++;
+    end
+  end
+
   final begin
     $display("calendar %m worst lateness %0d clocks", worst_lateness);
+    $display("calendar %m walker backlog cycles by slots behind: 0: %0d, 1: %0d, 2-3: %0d, 4-15: %0d, 16-63: %0d, 64+: %0d",
+             backlog_hits[0], backlog_hits[1], backlog_hits[2], backlog_hits[3], backlog_hits[4],
+             backlog_hits[5]);
   end
 
   // verilator lint_on SYNCASYNCNET
@@ -338,6 +373,7 @@ bind jt_shp_cal jt_shp_cal_checker #(
     .place_entity          (place_entity),
     .place_ring            (place_ring),
     .place_list            (place_list),
+    .walk_slot             (walk_slot),
     .advance               (advance),
     .take                  (take),
     .walk_ring             (walk_ring),
