@@ -142,3 +142,93 @@ Changes to the plan
 - The state and counter memories use fakeregfile_64x64 instead of
   fakeregfile_128x64, whose supply straps sit too close to its pins for the
   router (M1 to M3). The bank count doubles at every size.
+
+Egress shaper
+-------------
+
+The shaper plan was reviewed the same way, by one reviewer who had no part in
+it and worked ordinary traffic, limits, mode changes and the budgets through
+it. Test names are those of ``dv/shaper/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case in the plan
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - A queue write-back never cleared ok. A commit of queue q without refill
+       takes a slot, q's head arrives and q is selected before the commit
+       writes back. The commit finds q due and sets ok, and the dequeue then
+       writes back in debt but leaves ok set, so q's next head leaves in debt.
+     - high
+     - Every queue write-back sets ok when the new TAT is due and clears it
+       otherwise, for commits and dequeues alike. The in-flight flag keeps q
+       out of selection until its own dequeue writes back.
+     - ``h1_commit_dequeue`` (commit 1 to 8 cycles before and after a
+       selection of the same queue, every dequeue checked for eligibility)
+   * - H2
+     - The calendar's re-check raced write-backs of the same entity. A
+       write-back finds node n in debt and skips the insert because n has an
+       entry, while the walker reads the entry's old, due wake and sets ok:
+       n is in debt with ok set and no entry. In the other order n and its
+       queues hang.
+     - high
+     - A walker compares its entity with every write-back between its wake
+       read and its decision and uses the newest wake. A write-back in the
+       decision cycle counts as newest and overrides the in-flight drop. The
+       top-level checker asserts that every enabled entity with ok clear is in
+       flight or has a calendar entry, and the calendar checker tracks every
+       entry's one place.
+     - ``h2_walk_race``, the calendar unit testbench (second write-back at
+       offsets -4 to +10 around the walk, with and without a commit), the
+       checkers in every test
+   * - H3
+     - Far entries counted from the time base re-entered a late walker's
+       backlog, and one walk per clock had no margin over one insert per clock.
+       With slow queues parked beyond the wheel and fast queues at one dequeue
+       per clock, the backlog settled near 10,000 clocks.
+     - high
+     - Far entries are placed relative to the walker's slot, each calendar
+       walks two lists per slot at one entity per clock each, and the
+       specification states the lateness bound 64 + 2E + E/16 clocks.
+     - ``h3_calendar_load`` (small and 1,024-queue builds, measured lateness
+       against the bound), the calendar checker's release bound in every test
+   * - H4
+     - With enables only in the profile memory, a commit that disables node n
+       clears ok late, and write-backs of n's queues selected in between set
+       it again, so n's queues go on being dequeued.
+     - high
+     - Each queue and node has an enable flop, written at the edge that ends
+       the commit's slot and used by the selector and the walkers.
+     - ``h4_disable``
+   * - H5
+     - Head cleared at selection, so a duplicate head between the selection
+       and the dequeue was taken and rewrote the length before the op read it.
+     - medium
+     - The head flag clears in the cycle the dequeue is on the port, and the
+       in-flight flag keeps the queue out of selection until then.
+     - ``h5_duplicate_window``
+
+Cases the reviewer worked through and found sound: the time form of the bucket
+against the token bucket it stands for, the widths from 8 kb/s to 200 Gb/s,
+the 44-bit tolerance, the exact 88-bit TATs, the 64-bit time base without a
+sweeper, D = 7 and reselection eight cycles after selection, back-to-back node
+dequeues with forwarding, the node and port loops, the pointer loop, the
+memory port use, the node round robin, pause, the host slot rule, and reset
+with init.
+
+Changes to the shaper plan
+--------------------------
+
+- TATs are signed, so that a refill before the time base reaches the
+  tolerance stays exact.
+- The calendar flag lives in the calendar, which owns the lists, and the
+  wake-time memory holds the whole 64-bit wake.
+- Because an entity keeps its one entry, a refill that moves a TAT earlier can
+  leave the entry far ahead of the next wake. The specification allows one
+  calendar span more lateness until that entry comes up, rather than a second
+  entry or list surgery.
