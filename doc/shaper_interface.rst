@@ -271,8 +271,9 @@ it was and the next debit starts from it. So long-term rates are exact for
 every bucket with tau >= L max. A bucket with a smaller tolerance loses at
 most L max - tau clocks of credit at each wake.
 
-A selectable queue is chosen within Q + Q / 1,024 + 1 cycles while the pause
-is low, and a queue whose flags lag its TATs (a node or queue woken by the
+A selectable queue is chosen within Q + Q / 1,024 + 1 cycles, counting only
+cycles in which the pause seen by the selector is low and the port's ok flag
+is set, and a queue whose flags lag its TATs (a node or queue woken by the
 calendar) becomes selectable at most L max clocks after it is due.
 
 A commit that moves a TAT, earlier or later, needs no calendar change: the
@@ -516,8 +517,9 @@ Meetings on one queue, node or slot
        selected after the commit's slot, else the old ones, and the commit
        keeps or refills the TAT that dequeue left
    * - a write-back and the calendar's check of the same entity in one cycle
-     - the check uses the write-back's wake time; the entity ends up either due
-       with its ok flag set, or in debt with exactly one entry
+     - the check uses the write-back's wake time; an enabled entity ends up
+       either due with its ok flag set, or in debt with exactly one entry, and
+       a disabled one is dropped
    * - the calendar's check of a queue with a dequeue in flight, with no
        write-back of that queue in the same cycle
      - the entry is dropped, and the dequeue's write-back decides
