@@ -84,10 +84,11 @@ class jt_shp_all_queues_test extends jt_shp_directed_base;
     longint busy = 0;
     bring_up_open();
     refill_max = 1500;
-    for (int queue = 0; queue < num_queues; queue++) begin
+
+    // Every commit first, so that no commit has to wait for a forced slot behind the backlog
+    for (int queue = 0; queue < num_queues; queue++)
       commit_tracked(JT_SHP_TARGET_QUEUE, queue, make_profile(0, 0, 0, 0), 1, slot);
-      backlog(queue, 3);
-    end
+    for (int queue = 0; queue < num_queues; queue++) backlog(queue, 3);
     env.sb.round_robin_exact = 1;
     env.wait_cycles(2 * num_queues + 100);
     clear_log();
