@@ -140,6 +140,13 @@ module jt_shp_cal
 
   assign insert_valid = pending_valid || (|walker_reinsert_valid);
 
+  // A re-insert turned away by a write-back insert stops both walkers. Without
+  // visits there are no releases, and every write-back insert needs an entity
+  // with no entry, so the port comes free within E cycles.
+  logic walk_hold;
+
+  assign walk_hold = pending_valid && (|walker_reinsert_valid);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reinsert_turn <= 1'b0;
@@ -302,6 +309,7 @@ module jt_shp_cal
         .upd_cal_wb        (upd_cal_wb),
         .sel_cal_service   (sel_cal_service),
         .sel_cal_enable    (sel_cal_enable),
+        .hold              (walk_hold),
         .take              (take),
         .take_occupied     (take_occupied[walker]),
         .head_entity       (walk_head_data[walker*INDEX_W+:INDEX_W]),

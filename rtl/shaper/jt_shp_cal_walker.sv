@@ -19,6 +19,7 @@ module jt_shp_cal_walker
     input logic [ENTITIES-1:0] sel_cal_enable,
 
     // SLOT TAKE
+    input  logic                              hold,           // no visit this cycle
     input  logic                              take,           // slot taken at the end of this cycle
     input  logic                              take_occupied,  // this walker's list of it is not empty
     input  logic [index_bits(ENTITIES)-1:0] head_entity,    // the cycle after the take, held
@@ -91,7 +92,7 @@ module jt_shp_cal_walker
   // A visit needs a place in the re-insert queue for itself and for every
   // entity still between its visit and its decision, so decisions never stall.
   assign room = (32'(queue_count) + 32'(read_valid) + 32'(decide_valid)) < QUEUE_DEPTH;
-  assign visit = candidate_valid && room;
+  assign visit = candidate_valid && room && !hold;
   assign visit_entity = candidate;
 
   always_ff @(posedge clk or negedge rst_n) begin

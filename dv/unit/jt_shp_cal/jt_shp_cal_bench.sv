@@ -26,6 +26,7 @@ module jt_shp_cal_bench
     WAKE_KEEP,
     WAKE_LATER,
     WAKE_EARLIER,
+    WAKE_SOON,
     WAKE_FIXED
   } wake_kind_e;
 
@@ -89,6 +90,7 @@ module jt_shp_cal_bench
   bit       [ENTITIES-1:0] dequeue_pending;
   bit                      loop_mode;
   bit                      saturate_mode;
+  bit                      flood_mode;      // saturation with wakes in the next few clocks
   int                      saturate_first;  // lowest entity the saturation inserts
   int                      loop_far_permille;
 
@@ -102,6 +104,11 @@ module jt_shp_cal_bench
   int                      disable_drops;
   int                      same_cycle_releases;
   int                      phase_hits     [2][PHASES];
+  int                      flood_cycles;
+  int                      flood_inserts;
+  int                      turned_away;     // cycles a re-insert waits behind a write-back insert
+  int                      turned_away_run;
+  int                      turned_away_longest;
 
   // RANDOM VALUES
   function automatic longint random_range(longint low, longint high);
@@ -122,6 +129,7 @@ module jt_shp_cal_bench
       WAKE_KEEP: return (newest_wake[entity] > now) ? newest_wake[entity] : now + 1;
       WAKE_LATER: return ((newest_wake[entity] > now) ? newest_wake[entity] : now) + random_range(1, 80);
       WAKE_EARLIER: return now + random_range(1, 6);
+      WAKE_SOON: return now + random_range(1, 16);
       default: return 0;
     endcase
   endfunction
@@ -377,6 +385,7 @@ module jt_shp_cal_bench
         if (!model_flag[entity]) begin
           automatic wake_kind_e kind = ($urandom_range(999, 0) < loop_far_permille) ? WAKE_FAR :
               ($urandom_range(1, 0) == 0) ? WAKE_NEAR : WAKE_MID;
+          if (flood_mode) kind = WAKE_SOON;
           writeback = make_writeback(entity, 1'b0, wake_for(kind, entity));
           break;
         end
@@ -563,6 +572,45 @@ module jt_shp_cal_bench
     saturate_mode = 1'b0;
   endtask
 
+  // Flood: a few entities wait beyond the wheel, so each needs a re-insert when
+  // its parked entry comes up, while all others are put back in debt as soon
+  // as they are released, with wakes a few clocks ahead. The insert port then
+  // sees a write-back insert in every cycle that it can, and a re-insert may
+  // wait only until the entities without an entry run out.
+  task automatic run_flood(int far_count, int count);
+    sel_cal_enable = '1;
+    for (int entity = 0; entity < far_count; entity++) begin
+      request_writeback(entity, 1'b0, WAKE_FIXED, now + 1);
+      backlog[$].wake = now + WHEEL + random_range(64, WHEEL);
+    end
+    while (backlog.size() != 0) next_cycle();
+    saturate_mode = 1'b1;
+    flood_mode = 1'b1;
+    saturate_first = far_count;
+    loop_far_permille = 0;
+    repeat (count) begin
+      next_cycle();
+      flood_cycles++;
+      if (upd_cal_wb.valid && !upd_cal_wb.due) flood_inserts++;
+    end
+    saturate_mode = 1'b0;
+    flood_mode = 1'b0;
+  endtask
+
+  // Re-inserts turned away by write-back inserts during a flood, seen at the
+  // port for coverage only
+  always @(negedge clk) begin
+    if (flood_mode && rst_n === 1'b1) begin
+      if (u_dut.pending_valid && (|u_dut.walker_reinsert_valid)) begin
+        turned_away++;
+        turned_away_run++;
+        if (turned_away_run > turned_away_longest) turned_away_longest = turned_away_run;
+      end else begin
+        turned_away_run = 0;
+      end
+    end
+  end
+
   // Drain: no new write-backs until every entry has been released
   task automatic drain();
     longint latest;
@@ -598,8 +646,14 @@ module jt_shp_cal_bench
     scan_position = 0;
     loop_mode = 1'b0;
     saturate_mode = 1'b0;
+    flood_mode = 1'b0;
     saturate_first = 0;
     loop_far_permille = 0;
+    flood_cycles = 0;
+    flood_inserts = 0;
+    turned_away = 0;
+    turned_away_run = 0;
+    turned_away_longest = 0;
     phase_entity = -1;
     foreach (phase_hits[dequeue, phase]) phase_hits[dequeue][phase] = 0;
     sel_cal_enable = '1;
@@ -642,6 +696,18 @@ module jt_shp_cal_bench
     run_starve(2 * int'(WHEEL) + load_cycles);
     drain();
 
+    // Re-inserts against a write-back insert in every cycle, first with too
+    // few far entries to fill a re-insert queue, then with many
+    phase_name = "flood";
+    run_flood(3, 2 * int'(WHEEL) + 4 * int'(BOUND));
+    drain();
+    run_flood(ENTITIES / 8, 2 * int'(WHEEL) + 4 * int'(BOUND));
+    drain();
+    if (turned_away == 0) begin
+      errors++;
+      $error("%m: no re-insert waited behind a write-back insert");
+    end
+
     for (int dequeue = 0; dequeue < 2; dequeue++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
         if (phase_hits[dequeue][phase] == 0) begin
@@ -655,6 +721,8 @@ module jt_shp_cal_bench
              drops, worst_lateness, BOUND, errors);
     $display("  drops: %0d of disabled entities, %0d of queues in service", disable_drops,
              service_drops);
+    $display("  flood: write-back inserts in %0d of %0d cycles, a re-insert turned away in %0d cycles, at most %0d in a row",
+             flood_inserts, flood_cycles, turned_away, turned_away_longest);
     foreach (phase_worst[name]) $display("  worst lateness in %s: %0d clocks", name, phase_worst[name]);
     for (int dequeue = 0; dequeue < 2; dequeue++) begin
       $display("  race write-backs (dequeue %0d) by walk phase: before %0d, read %0d, between %0d, decision %0d, after %0d",

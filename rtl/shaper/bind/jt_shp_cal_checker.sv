@@ -30,6 +30,7 @@ module jt_shp_cal_checker
     input logic [         INDEX_W-1:0] place_entity,
     input logic [          RING_W-1:0] place_ring,
     input logic                        place_list,
+    input logic                        walk_hold,
 
     // SLOTS
     input logic                        advance,
@@ -46,7 +47,8 @@ module jt_shp_cal_checker
     input logic [WALKERS-1:0]              walker_decide_valid,
     input logic [WALKERS-1:0][INDEX_W-1:0] walker_decide_entity,
     input logic [WALKERS-1:0]              walker_decide_reinsert,
-    input logic [WALKERS-1:0]              walker_clear_flag
+    input logic [WALKERS-1:0]              walker_clear_flag,
+    input logic [WALKERS-1:0]              walker_reinsert_valid
 );
 
   // The shadow arrays take blocking assignments only.
@@ -57,6 +59,10 @@ module jt_shp_cal_checker
 
   localparam longint unsigned BOUND = lateness_bound(64'(ENTITIES));
   localparam int SCAN = (ENTITIES < 16) ? ENTITIES : 16;
+  // Write-back inserts that turn a re-insert away each need an entity with no
+  // entry, and the walkers release nothing new meanwhile, so a waiting
+  // re-insert sees at most E of them plus a few from decisions in flight.
+  localparam longint unsigned REINSERT_WAIT_MAX = 64'(ENTITIES) + 16;
 
   typedef enum int {
     PLACE_NONE,
@@ -307,12 +313,48 @@ module jt_shp_cal_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0({pending_valid, walker_reinsert_pop}));
 
+  // RE-INSERT WAIT
+  a_hold_no_visit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending_valid && (|walker_reinsert_valid) |-> walk_hold && !(|walker_visit));
+
+  longint unsigned reinsert_wait[WALKERS];
+  // The worst wait starts at zero once and is kept across resets.
+  // verilator lint_off PROCASSINIT
+  longint unsigned worst_reinsert_wait = 0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int walker = 0; walker < WALKERS; walker++) reinsert_wait[walker] <= 0;
+    end else begin
+      automatic longint unsigned worst = worst_reinsert_wait;
+      for (int walker = 0; walker < WALKERS; walker++) begin
+        if (walker_reinsert_valid[walker] && !walker_reinsert_pop[walker]) begin
+          reinsert_wait[walker] <= reinsert_wait[walker] + 1;
+          if (reinsert_wait[walker] + 1 > worst) worst = reinsert_wait[walker] + 1;
+        end else begin
+          reinsert_wait[walker] <= 0;
+        end
+      end
+      worst_reinsert_wait <= worst;
+    end
+  end
+
+  for (genvar walker = 0; walker < WALKERS; walker++) begin : g_reinsert_wait
+    a_reinsert_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reinsert_wait[walker] <= REINSERT_WAIT_MAX)
+    else $error("%m: t=%0d re-insert of walker %0d waited %0d cycles", csr_time, walker,
+                reinsert_wait[walker]);
+  end
+
   // WALKER BACKLOG
   // Slots whose last clock has passed and that the walkers have not taken yet
   longint unsigned backlog;
   int unsigned     backlog_hits[6];
 
-  assign backlog = csr_time[TIME_W-1:SLOT_SHIFT] - walk_slot;
+  assign backlog = 64'(csr_time[TIME_W-1:SLOT_SHIFT]) - 64'(walk_slot);
 
   covergroup backlog_cg @(posedge clk iff rst_n);
     backlog_cp: coverpoint backlog {
@@ -340,6 +382,7 @@ module jt_shp_cal_checker
 
   final begin
     $display("calendar %m worst lateness %0d clocks", worst_lateness);
+    $display("calendar %m worst re-insert wait %0d cycles", worst_reinsert_wait);
     $display("calendar %m walker backlog cycles by slots behind: 0: %0d, 1: %0d, 2-3: %0d, 4-15: %0d, 16-63: %0d, 64+: %0d",
              backlog_hits[0], backlog_hits[1], backlog_hits[2], backlog_hits[3], backlog_hits[4],
              backlog_hits[5]);
@@ -373,6 +416,7 @@ bind jt_shp_cal jt_shp_cal_checker #(
     .place_entity          (place_entity),
     .place_ring            (place_ring),
     .place_list            (place_list),
+    .walk_hold             (walk_hold),
     .walk_slot             (walk_slot),
     .advance               (advance),
     .take                  (take),
@@ -385,5 +429,6 @@ bind jt_shp_cal jt_shp_cal_checker #(
     .walker_decide_valid   (walker_decide_valid),
     .walker_decide_entity  (walker_decide_entity),
     .walker_decide_reinsert(walker_decide_reinsert),
-    .walker_clear_flag     (walker_clear_flag)
+    .walker_clear_flag     (walker_clear_flag),
+    .walker_reinsert_valid (walker_reinsert_valid)
 );
