@@ -366,8 +366,15 @@ Re-insert queues
 
 Each walker has a re-insert queue of four entries. A visit needs room for
 itself and for every entity between its visit and its decision, so a decision
-never stalls. A walker stops only when its queue cannot drain, which happens
-while the insert port is busy with other inserts.
+never stalls. A walker stops when its queue cannot drain, which happens while
+the insert port is busy with other inserts.
+
+Write-back inserts take the port first, so a steady stream of them could hold
+a re-insert back for as long as traffic lasts: the walkers would keep
+releasing fast queues whose dequeues come back as write-back inserts. Both
+walkers therefore also stop visiting in a cycle in which a re-insert waits and
+a write-back insert takes the port. Releases then stop, and the port comes
+free within about E cycles.
 
 Lateness
 ~~~~~~~~
@@ -380,7 +387,8 @@ entities. We have an argument for it, not a proof:
   entities a clock plus about one clock per non-empty slot.
 - A walker stops only while the insert port is busy. In that window the port
   sees at most about E operations, because a write-back insert needs an entity
-  with no entry and a re-insert needs one already walked.
+  with no entry and a re-insert needs one already walked. A waiting re-insert
+  stops both walkers, so it waits for at most about E write-back inserts.
 - Skipped slots cost one clock each, 1/32 of the time they cover.
 
 The calendar checker measures every release against this bound, in the unit
