@@ -212,6 +212,19 @@ it. Test names are those of ``dv/shaper/tests.list``.
      - The head flag clears in the cycle the dequeue is on the port, and the
        in-flight flag keeps the queue out of selection until then.
      - ``h5_duplicate_window``
+   * - C1
+     - Found in a review of the integrated RTL. A walker's re-insert took the
+       insert port only in a cycle without a write-back insert. With 63 fast
+       queues backlogged and one slow queue parked beyond the wheel, the
+       walkers kept releasing fast queues whose dequeues came back as
+       write-back inserts every cycle, and the slow queue was released
+       160,314 clocks after its wake against a bound of 196.
+     - high
+     - Both walkers stop visiting in a cycle in which a re-insert waits and a
+       write-back insert takes the port, so releases stop and the port comes
+       free. The calendar checker bounds the wait of every re-insert.
+     - ``far_entries`` (small and 1,024-queue builds), ``calendar_stress``,
+       the calendar unit testbench's flood phase
 
 Cases the reviewer worked through and found sound: the time form of the bucket
 against the token bucket it stands for, the widths from 8 kb/s to 200 Gb/s,
