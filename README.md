@@ -1,16 +1,22 @@
 # Jesolo-TCM
 
-Jesolo-TCM is a policer stage of 32,768 meters for a router's packet pipeline.
+Jesolo-TCM holds two blocks for a router's packet pipeline, each usable
+alone: a policer and an egress shaper. Both are SystemVerilog RTL for a single
+333 MHz clock in ASAP7, with an AXI4-Lite host port, and they share only the
+RAM wrappers.
+
+## Policer
+
+The policer is a stage of 32,768 meters for a router's packet pipeline.
 It marks one packet per clock green, yellow or red under srTCM (RFC 2697),
 trTCM (RFC 2698) or RFC 4115 rules chosen per meter, and hands each verdict to
 the next stage exactly 14 unheld cycles after its descriptor. Tokens are held
 to 2^-36 byte. A host programs the meters and reads the counters over
-AXI4-Lite. The design is SystemVerilog RTL for a single 333 MHz clock in
-ASAP7.
+AXI4-Lite.
 
-This is release 1.0. It has every feature of the interface specification,
-passes layout sign-off at 1,024 meters, and has no known data corruption or
-hang. What is left is in the known issues below.
+The policer is at release 1.0. It has every feature of its interface
+specification, passes layout sign-off at 1,024 meters, and has no known data
+corruption or hang. What is left is in the known issues below.
 
 ```
             descriptor                                            verdict
@@ -23,7 +29,7 @@ hang. What is left is in the known issues below.
    jt_csr ──────┘  └──── AXI4-Lite host, commands, time base
 ```
 
-## Features
+### Features
 
 - One descriptor per clock in any mix, including the same meter every cycle,
   with no stall from sweeps, host commands or counter reads.
@@ -38,35 +44,13 @@ hang. What is left is in the known issues below.
 - A refresh sweeper that keeps every meter within half a time-base wrap.
 - A single downstream hold that freezes the whole pipeline.
 
-## Documents
-
-- The interface specification (`doc/interface.rst`) gives the ports, timing,
-  arithmetic, registers and commands.
-- The microarchitecture notes (`doc/microarchitecture.rst`) cover the
-  pipeline, memories and forwarding.
-- The design review (`doc/design_review.rst`) lists the review findings and
-  the tests that cover them, and the test plan (`doc/test_plan.rst`) maps
-  features to tests and cover points.
-- The register header (`sw/jt_regs.h`) gives software the register map.
-- The tool notes (`tools/README.rst`) say which tool runs each step, with
-  versions. The proofs, coverage and mutants are described beside their
-  scripts in `formal/`, `dv/coverage/` and `dv/mutants/`.
-
-## Building and testing
-
-The test command is `make ci`, which runs `make lint`, `make elab`,
-`make test`, `make formal`, `make coverage` and `make mutants`. `.ci/run`
-installs what the flow needs and calls it. Synthesis (`make synth`,
-`make synth-1k`) and layout (`make pnr`) run outside CI. The tool notes in
-`tools/` say which tool runs each step.
-
-## Measured results
+### Measured results
 
 Every figure below names the make target that measured it.
 
-### Tests
+#### Tests
 
-`make test` runs 105 unit and top-level tests on fixed seeds, in about three
+`make test` runs 105 policer unit and top-level tests on fixed seeds, in about three
 minutes on 8 cores. Each top-level test checks every verdict and its latency
 against the reference model and ends by comparing the state and counters of
 every meter with the model, all 32,768 in the full build. The host model
@@ -135,23 +119,23 @@ time base at 0xFFF0BDC0, so that it wraps during the run, and the credited
 total again equals the product at 8.00e3, 7.06e7 and 2.00e11 b/s
 (412,759,716,560, 3,641,309,423,632,384 and 10,319,303,578,467,958,784 units).
 
-### Coverage, proofs and mutants
+#### Coverage, proofs and mutants
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| RTL line coverage | 747 of 748 (99.9%) | `make coverage` |
-| RTL branch coverage | 426 of 427 (99.8%) | `make coverage` |
+| RTL line coverage | 759 of 760 (99.9%) | `make coverage` |
+| RTL branch coverage | 438 of 439 (99.8%) | `make coverage` |
 | Test plan cover points | 22 of 22 | `make coverage` |
 | Packet covergroup bins | all 89 | `make coverage` |
 | The base the decision stage adds to equals the sequential state, distances 1 to 9 and holds included | proved, k-induction depth 3 | `make formal` |
 | Counter forwarding and read-and-clear lose nothing | proved, k-induction depth 3 | `make formal` |
 | Sweeper revisit bound | proved, k-induction depth 2 | `make formal` |
-| Mutants killed | 30 of 30, none waived | `make mutants` |
+| Mutants killed (rows M01 to M30) | 30 of 30, none waived | `make mutants` |
 
 The proofs run on 16 meters. Their methods, depths and limits are in
 `formal/README.rst`.
 
-### Synthesis
+#### Synthesis
 
 Synthesis is at the ASAP7 slow corner (RVT cells) against a 3,000 ps clock.
 The slack is that of the synthesized netlist, with wide nets buffered during
@@ -173,7 +157,7 @@ Worst endpoint slack by unit at full size (`make synth`), in ps:
 The same-meter loop closes in one cycle, because no endpoint of jt_dec has
 less than 494 ps of slack.
 
-### Layout at 1,024 meters
+#### Layout at 1,024 meters
 
 `make pnr` synthesizes the 1,024-meter build, places and routes it under the
 OpenROAD flow scripts from `syn/pnr/config.mk` and `syn/jt_top.sdc`, extracts
@@ -200,7 +184,163 @@ The worst setup path at WC runs from the hold input to a state register of
 jt_dec. The layout has 54,782 standard cells and 115 macros on a 356 um by
 356 um die, and the layout step takes about four minutes with 6 threads.
 
+## Egress shaper
+
+The egress shaper schedules one 200 Gb/s egress port through 4,096 queues,
+grouped 16 to a node into 256 nodes. It decides at most one dequeue per clock.
+A queue manager outside the block holds the packets and sends the length of
+each queue's head packet. The shaper picks a queue whose own bucket, whose
+node's bucket and the port's bucket are out of debt, tells the queue manager
+to dequeue it, and debits the length from all three. A bucket left in debt
+goes on a calendar that makes it eligible again when the debt is paid.
+
+The shaper is feature complete and tested. It is not yet closed: it has no
+line and branch coverage figure, no proofs and no layout, and the items in
+its known issues below are open.
+
+```
+ qm_shp_head_*                                                 shp_qm_deq_*
+      │                                                             ▲
+      ▼                                                             │
+ jt_shp_hin ──► jt_shp_sel ──► jt_shp_mem ──────► jt_shp_upd ───────┘
+ head checks    S0 flags,      S1-S4 profiles,    S4-S7 costs, capped adds,
+                round robin    TATs, lengths      forwarding, port bucket
+      port_shp_pause ─►│ ▲                            │ write-back
+                       │ └── jt_shp_cal x2 ◄──────────┘
+                       │     queue and node calendars
+ jt_shp_csr ───────────┘     AXI4-Lite host, commands, time base, counts
+```
+
+### Features
+
+- One dequeue decision per clock, in round robin over the nodes and over the
+  queues of a node. The 256 queue arbiters run beside the node arbiter, so
+  the selection loop closes in one cycle.
+- A token bucket at every queue, node and the port, held as a signed 64.24
+  TAT. Intervals of 18-bit mantissa and 5-bit exponent in 2^-24 clocks per
+  byte, tolerances of 44 bits, mantissa zero unshaped, and exact debits with
+  no dropped fraction.
+- A length adjustment from -32 to +31 bytes per node and for the port.
+- Two calendars of 4,096 slots of 32 clocks, each walked by two walkers, with
+  a stated lateness bound.
+- An enable per queue and node, atomic commits with or without refill, and
+  reads of any queue's, node's or the port's profile, TAT and flags.
+- A pause input with an exact last dequeue, and counts of duplicate and
+  out-of-range heads.
+
+### Measured results
+
+Every figure below names the make target that measured it.
+
+#### Tests
+
+`make test` runs 128 shaper runs on fixed seeds: unit testbenches of the
+calendar and the update pipeline, random and directed top-level tests on the
+64-queue and 1,024-queue builds, and `smoke` and `all_queues` on the 4,096-queue
+build. Fourteen of them start the design from X instead of a random state.
+The scoreboard checks every dequeue against an outstanding head, the queue's
+exact due time and the node's and the port's due times with the debits of the
+last seven cycles set aside. Every host command's results are compared with
+the reference model at the command's slot, and every TAT, profile and flag is
+read back at the end of a test. Bound checkers assert the calendar lateness,
+the flag invariant and every calendar entry's place in every run.
+
+| Target | Result (`make test`) | Required |
+| --- | --- | --- |
+| Idle dequeue cycles with 16 and with 24 backlogged unshaped queues | 0 and 0 (`throughput`) | 0 |
+| Reselection of one queue after its last selection | 8 cycles (`throughput`, `reselect_10k`) | at most 12 |
+| Dequeues of a node selected after the debit that put it in debt | 7 (`node_burst`) | at most D = 7 (budget 8) |
+| Every queue backlogged, 1,024 and 4,096 queues | 0 idle cycles, shares within one dequeue (`all_queues`) | one dequeue per clock |
+| Worst wait after a queue is due under the mix of slow parked queues and fast queues | 17 clocks on 64 queues, 256 on 1,024 (`h3_calendar_load`) | 261 and 3,202 (L max plus the selection bound) |
+| Worst calendar lateness in any run | 1,043 clocks (`far_entries`, 1,024 queues) | L max = 2,176 |
+| Credit lost per wake with a tolerance below L max | 0 clocks (`small_tolerance`) | at most L max - tau |
+
+The accuracy runs (`make test`, tests `accuracy_queue`, `accuracy_node` and
+`accuracy_port`) saturate one queue, one node of 16 queues or the port with
+random 64 to 9,216-byte frames for 2,000,000 cycles at 16 rates, on the
+64-queue build. At every rate and level the passed bytes stay below
+B + R x t plus one frame (plus D + 1 frames for a node or the port) and above
+R x t less one frame and the lateness credit, and the TAT advance equals the
+exact sum of the debits. The queue runs:
+
+| Rate (b/s at 333 MHz) | M, E | tau (clocks) | Passed bytes | R x t (bytes) | Below upper bound by | Above lower bound by | TAT advance - debits |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| 8.00e3 | 166500, 25 | 6,137,856,000 | 23,894 | 6 | 3,760 | 33,103 | 0 |
+| 2.49e4 | 213933, 23 | 1,971,608,558 | 18,641 | 19 | 9,025 | 27,838 | 0 |
+| 7.75e4 | 137440, 22 | 633,322,174 | 19,283 | 58 | 8,423 | 28,440 | 0 |
+| 2.41e5 | 176594, 20 | 203,436,415 | 23,149 | 181 | 4,680 | 32,183 | 0 |
+| 7.51e5 | 226903, 18 | 65,348,059 | 21,751 | 564 | 6,461 | 30,402 | 0 |
+| 2.34e6 | 145772, 17 | 20,991,172 | 21,133 | 1,756 | 8,271 | 28,592 | 0 |
+| 7.28e6 | 187300, 15 | 6,742,806 | 25,617 | 5,467 | 7,498 | 29,365 | 0 |
+| 2.27e7 | 240659, 13 | 2,165,931 | 42,809 | 17,021 | 1,859 | 35,004 | 0 |
+| 7.06e7 | 154610, 12 | 695,743 | 72,844 | 52,987 | 7,790 | 29,073 | 0 |
+| 2.20e8 | 198655, 10 | 223,487 | 187,371 | 164,955 | 5,231 | 31,632 | 0 |
+| 6.84e8 | 255249, 8 | 71,789 | 532,350 | 513,521 | 8,818 | 28,045 | 0 |
+| 2.13e9 | 163983, 7 | 23,060 | 1,620,494 | 1,598,674 | 5,828 | 31,035 | 0 |
+| 6.63e9 | 210699, 5 | 7,407 | 5,002,229 | 4,976,791 | 2,208 | 34,654 | 0 |
+| 2.06e10 | 135362, 4 | 2,379 | 15,513,261 | 15,493,357 | 7,740 | 29,120 | 0 |
+| 6.42e10 | 173924, 2 | 764 | 48,252,567 | 48,232,928 | 8,001 | 28,854 | 0 |
+| 2.00e11 | 223473, 0 | 698 | 150,200,236 | 150,154,255 | 15,637 | 55,196 | 0 |
+
+The node runs stay at least 38,323 bytes below their upper bounds and 35,352
+above their lower bounds, and the port runs 36,209 and 31,304. Their TAT
+advances equal the debits exactly at every rate.
+
+#### Synthesis
+
+Synthesis is at the ASAP7 slow corner (RVT cells) against a 3,000 ps clock,
+with the constraints of `syn/jt_shp_top.sdc`. The slack is that of the
+synthesized netlist, an estimate until layout.
+
+| Figure | 4,096 queues (`make synth-shp`) | 1,024 queues (`make synth-shp-1k`) |
+| --- | --- | --- |
+| Worst setup slack | +1,178.6 ps | +1,417.9 ps |
+| Worst path | node calendar, a walker's re-insert queue to the list choice of the insert port | the same path |
+| Cells | 377,036 | 141,220 |
+| Macros | 600 fakeregfile_64x64 | 148 fakeregfile_64x64 |
+
+Worst endpoint slack by unit at 4,096 queues (`make synth-shp`), in ps:
+
+| hin | sel | mem | upd | qcal | ncal | csr |
+| --- | --- | --- | --- | --- | --- | --- |
+| 1,615.3 | 1,339.9 | 1,501.6 | 1,445.3 | 1,220.8 | 1,178.6 | 1,393.6 |
+
+The three loops of the plan close in one cycle: the selection loop (no
+endpoint of jt_shp_sel below 1,339 ps of slack), the node loop of jt_shp_upd
+(none below 1,445 ps) and the calendar pointer walk (none of either calendar
+below 1,178 ps).
+## Documents
+
+- The interface specifications (`doc/interface.rst` for the policer,
+  `doc/shaper_interface.rst` for the shaper) give the ports, timing,
+  arithmetic, registers and commands.
+- The microarchitecture notes (`doc/microarchitecture.rst`,
+  `doc/shaper_microarchitecture.rst`) cover the pipelines, memories and
+  forwarding, and the shaper's calendar.
+- The design review (`doc/design_review.rst`) lists the review findings of
+  both blocks and the tests that cover them, and the test plans
+  (`doc/test_plan.rst`, `doc/shaper_test_plan.rst`) map features to tests and
+  cover points.
+- The register headers (`sw/jt_regs.h`, `sw/jt_shp_regs.h`) give software the
+  register maps.
+- The tool notes (`tools/README.rst`) say which tool runs each step, with
+  versions. The proofs, coverage and mutants are described beside their
+  scripts in `formal/`, `dv/coverage/` and `dv/mutants/`.
+
+## Building and testing
+
+The test command is `make ci`, which runs `make lint`, `make elab`,
+`make test`, `make formal`, `make coverage` and `make mutants`. `.ci/run`
+installs what the flow needs and calls it. Lint, elaboration and tests
+cover both blocks. Proofs and coverage are the policer's, and the mutant
+table holds both blocks' rows. Synthesis (`make synth` and `make synth-1k` for
+the policer, `make synth-shp` and `make synth-shp-1k` for the shaper) and the
+policer's layout (`make pnr`) run outside CI. The tool notes in
+`tools/` say which tool runs each step.
+
 ## Known issues
+
+### Policer
 
 - The full size is synthesized and timed but not laid out, as the
   requirements set. Its hold input reaches about 14,000 flops and 7,200 macro
@@ -225,3 +365,26 @@ jt_dec. The layout has 54,782 standard cells and 115 macros on a 356 um by
   random two-state start, which ran too slowly on the netlist.
 - One line and one branch of jt_ing (the default arm of the host op decode) are
   unreachable and counted as uncovered.
+
+### Egress shaper
+
+- The shaper is not yet closed. Its line and branch coverage is not measured,
+  it has no proofs, and it has not been laid out. At 1,024 queues it
+  synthesizes to about 136,000 cells, so its layout will have to run at a
+  reduced size or unit by unit.
+- The calendar's lateness bound, 64 + 2E + E/16 clocks, rests on an argument
+  and on the checker's measurement in every run, not on a proof.
+- A refill that moves a TAT earlier leaves the entity's old calendar entry in
+  place, so a wake after it can be late by one calendar span plus the bound,
+  as the specification states.
+- The saturation of the duplicate and range counts at 2^32 - 1 is not
+  simulated, because it takes about 2^32 heads. The counts are checked exactly
+  up to a few thousand heads.
+- The accuracy runs use the 64-queue build only, and the random tests
+  configure at most 256 queues on the larger builds.
+- The reference build runs `smoke` and `all_queues` only.
+- The scoreboard checks the ok and calendar flags of a read in one direction
+  only, because the testbench cannot predict when the calendar sets them.
+- The wake-time memories hold whole 64-bit wakes in two copies, 128 of the
+  600 macros at 4,096 queues. A narrower wake with a wrapping compare would
+  save macros.
