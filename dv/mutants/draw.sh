@@ -56,7 +56,8 @@ awk -F'\t' 'FILENAME == ARGV[1] { drawn[$1 "\t" $2] = 1; next } !(($2 "\t" $3) i
 
 # DRAW
 # shuf reads a fixed AES-CTR stream, so the draw can be repeated exactly.
-previous=$rows
+# Rows are numbered after the highest id, which a removed row does not lower.
+previous=$(awk -F'\t' '/^M[0-9]/ { id = substr($1, 2) + 0; if (id > top) top = id } END { print top + 0 }' "$table")
 openssl enc -aes-256-ctr -pass "pass:jesolo-tcm-mutants-$previous" -nosalt </dev/zero 2>/dev/null |
   head -c 1048576 >"$work/random"
 half=$((count / 2))
