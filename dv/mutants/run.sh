@@ -72,8 +72,13 @@ while IFS=$separator read -r id file line old new unit class test waiver; do
   if [ -z "$test" ]; then
     note="no catching test named"
   else
-    entry=$(cat dv/tests.list dv/shaper/tests.list | awk -v name="$test" '{ sub(/#.*/, "") } $1 == name { print; exit }')
-    [ -n "$entry" ] || note="test $test is not in a test list"
+    # The blocks share test names, so a row looks only in its own block's list.
+    case $file in
+      rtl/shaper/*) list=dv/shaper/tests.list ;;
+      *) list=dv/tests.list ;;
+    esac
+    entry=$(awk -v name="$test" '{ sub(/#.*/, "") } $1 == name { print; exit }' "$list")
+    [ -n "$entry" ] || note="test $test is not in $list"
   fi
 
   # An edit above the row moves its line. The old text is then taken only
