@@ -53,7 +53,7 @@ EOF2
   (cd "$folder" && exec poppy sim --lint-only "$@") >"$folder/build.log" 2>&1 || build_status=$?
   if [ "$build_status" -eq 0 ]; then
     # shellcheck disable=SC2086
-    (cd "$folder" && exec timeout "$timeout_seconds" poppy sim "$@" --seed "$seed" "+TEST=$name" $plusargs) \
+    (cd "$folder" && exec timeout "$timeout_seconds" poppy sim "$@" --stop-after-errors 200 --seed "$seed" "+TEST=$name" $plusargs) \
       >"$folder/sim.log" 2>&1 || status=$?
   fi
   seconds=$(($(date +%s) - start))
