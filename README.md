@@ -286,6 +286,13 @@ The node runs stay at least 38,323 bytes below their upper bounds and 35,352
 above their lower bounds, and the port runs 36,209 and 31,304. Their TAT
 advances equal the debits exactly at every rate.
 
+#### Mutants
+
+The shaper's rows of the mutant table (`make mutants`, rows M31 to M62 less
+M48, which does not build at the reference size) give 28 killed, none
+surviving and 3 waived as equivalent. The requirements allow two waivers, so
+the third stands in the known issues.
+
 #### Synthesis
 
 Synthesis is at the ASAP7 slow corner (RVT cells) against a 3,000 ps clock,
@@ -372,6 +379,9 @@ policer's layout (`make pnr`) run outside CI. The tool notes in
   it has no proofs, and it has not been laid out. At 1,024 queues it
   synthesizes to about 136,000 cells, so its layout will have to run at a
   reduced size or unit by unit.
+- Three of the shaper's mutant rows are waived as equivalent (M47, M54 and
+  M62), one more than the two waivers the requirements allow. Each is shown
+  equivalent in `dv/mutants/README.rst`, and no test can catch them.
 - The calendar's lateness bound, 64 + 2E + E/16 clocks, rests on an argument
   and on the checker's measurement in every run, not on a proof.
 - A refill that moves a TAT earlier leaves the entity's old calendar entry in
