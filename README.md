@@ -260,7 +260,8 @@ The accuracy runs (`make test`, tests `accuracy_queue`, `accuracy_node` and
 random 64 to 9,216-byte frames for 2,000,000 cycles at 16 rates, on the
 64-queue build. At every rate and level the passed bytes stay below
 B + R x t plus one frame (plus D + 1 frames for a node or the port) and above
-R x t less one frame and the lateness credit, and the TAT advance equals the
+R x t less one frame (the test leaves out the lateness credit the
+specification allows), and the TAT advance equals the
 exact sum of the debits. The queue runs:
 
 | Rate (b/s at 333 MHz) | M, E | tau (clocks) | Passed bytes | R x t (bytes) | Below upper bound by | Above lower bound by | TAT advance - debits |
