@@ -239,8 +239,11 @@ Changes to the shaper plan
 
 - TATs are signed, so that a refill before the time base reaches the
   tolerance stays exact.
-- The calendar flag lives in the calendar, which owns the lists, and the
-  wake-time memory holds the whole 64-bit wake.
+- The calendar flag and the wake-time memory live in the calendar, which owns
+  the lists and is their only reader, rather than in the selector and the
+  memory unit. The wake-time memory holds the whole 64-bit wake.
+- A walker's re-insert can stop both walkers (C1), which the plan's re-insert
+  queue left out.
 - Because an entity keeps its one entry, a refill that moves a TAT earlier can
   leave the entry far ahead of the next wake. The specification allows one
   calendar span more lateness until that entry comes up, rather than a second
