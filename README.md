@@ -234,7 +234,7 @@ Every figure below names the make target that measured it.
 
 #### Tests
 
-`make test` runs 128 shaper runs on fixed seeds: unit testbenches of the
+`make test` runs 140 shaper runs on fixed seeds: unit testbenches of the
 calendar and the update pipeline, random and directed top-level tests on the
 64-queue and 1,024-queue builds, and `smoke` and `all_queues` on the 4,096-queue
 build. Fourteen of them start the design from X instead of a random state.
