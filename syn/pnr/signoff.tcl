@@ -141,6 +141,15 @@ foreach corner $::env(CORNERS) {
 report_checks -from [get_ports down_tcm_hold] -path_delay max -group_path_count 3 \
   -format full_clock_expanded > $::env(REPORTS_DIR)/signoff_hold_input.rpt
 
+# INPUT TO OUTPUT
+# Every output is driven from a register, so no path may run from an input to
+# an output. Unconstrained paths count as well.
+set feedthrough [llength [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] \
+  -path_delay max -unconstrained -group_path_count 1000 -endpoint_path_count 1]]
+if {$feedthrough > 0} {
+  lappend failures "$feedthrough outputs reached from an input within a cycle"
+}
+
 # ELECTRICAL LIMITS
 set limit_violations [dict create]
 dict set limit_violations slew [sta::max_slew_violation_count]
@@ -199,6 +208,7 @@ foreach corner $::env(CORNERS) {
       [slack_text [dict get $worst macro]] [dict get $counts macro]]
   }
 }
+puts $channel "input to output paths: $feedthrough"
 dict for {kind count} $limit_violations {
   puts $channel "max $kind violations: $count"
 }

@@ -176,6 +176,7 @@ passes.
 | Hold input to 8,889 flops, setup WC / BC | +469.2 ps / +576.0 ps | at least 0 with a 2,000 ps input delay |
 | Hold input to 230 macro enables, setup WC / BC | +506.0 ps / +563.8 ps | at least 0 with a 2,000 ps input delay |
 | Hold input, hold slack WC / BC | +110.5 ps / +166.7 ps (worst of flops and macros) | at least 0 |
+| Paths from an input to an output | 0 | 0 |
 | Slew, capacitance and fan-out violations | 0 | 0 |
 | Synthesized and routed netlists equal to the RTL | both proved | proved |
 | Gate-level smoke test from X, synthesized and routed netlists | both pass, control outputs known after reset | pass |
