@@ -13,7 +13,7 @@ apart from the model, and replay every logged selection through them.
 
 Checker modules are bound to every unit in all top-level runs, and the two
 unit testbenches bind their own unit's checker. ``make test`` runs the
-shaper's test list (140 runs) with assertions on, together with the
+shaper's test list (151 runs) with assertions on, together with the
 policer's. A top-level run starts from a random two-state state of
 ``jt_shp_top``, and a run marked ``+FOUR_STATE`` starts from X instead.
 
@@ -179,14 +179,17 @@ above apply in every top-level test.
        ``a_r_requested``, ``a_ready_when_empty``. axi: the protocol
        assertions above
    * - Time base and ``TIME_HI`` (Host access, Formats)
-     - ``registers``
+     - ``registers``, ``time_carry`` (time base moved by a backdoor to just
+       below each carry into bit 32, ``TIME_HI`` latched across it)
      - csr: ``a_time_from_zero``, ``a_time_advances``,
        ``a_time_high_latched``, ``a_time_high_held``. upd:
        ``a_time_counts``
    * - ``DUPLICATE_COUNT`` and ``RANGE_COUNT``, read and cleared (Access
        rules)
      - ``head_errors``, ``error_heads``, ``h5_duplicate_window``,
-       ``registers``
+       ``registers``, ``count_saturation`` (both counts preloaded by a
+       backdoor to about 2^32 - 16, saturated and cleared), ``range_edge``
+       (heads for queue Q itself)
      - csr: ``a_duplicate_step``, ``a_duplicate_clear``, ``a_range_step``,
        ``a_range_clear``, ``a_counts_saturate``, ``a_range_saturates``
    * - Commands refused while busy or in init, and for an unknown opcode or
@@ -648,9 +651,11 @@ Not yet covered
 - There are no formal proofs of the shaper. The lateness bound, the
   selection bound, the forwarding and the flag invariant are checked in
   simulation only.
-- The saturation of ``DUPLICATE_COUNT`` and ``RANGE_COUNT`` at 2^32 - 1 is
-  not simulated, because it takes about 2^32 heads, so ``a_counts_saturate``
-  and ``a_range_saturates`` have not seen a real case.
+- The saturation of ``DUPLICATE_COUNT`` and ``RANGE_COUNT`` at 2^32 - 1 and
+  the carry into ``TIME_HI`` are reached only through a backdoor that writes
+  the registers (``count_saturation``, ``time_carry``), because 2^32 heads or
+  clocks cannot be simulated. Verilator cannot force those registers, so the
+  two tests fail there instead of running.
 - Every test clears the counts while illegal heads are held back, so a head
   counted in the cycle a clear takes effect is never exercised.
 - The accuracy runs use the 64-queue build only, one seed a rate. The random

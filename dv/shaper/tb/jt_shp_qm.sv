@@ -22,6 +22,7 @@ class jt_shp_qm;
   int unsigned head_delay_max = 12;
   int unsigned duplicate_percent = 0;
   int unsigned range_percent = 0;
+  int unsigned range_edge_percent = 0;  // out-of-range heads for queue Q itself
   bit illegal_hold;
 
   // STATE
@@ -146,7 +147,9 @@ class jt_shp_qm;
     if (!illegal_hold && range_percent != 0 && num_queues < 4096 &&
         $urandom_range(0, 99) < range_percent) begin
       valid = 1;
-      queue = $urandom_range(num_queues, 4095);
+      if (range_edge_percent != 0 && $urandom_range(0, 99) < range_edge_percent)
+        queue = num_queues;
+      else queue = $urandom_range(num_queues, 4095);
       length = pick_length();
       ranges_sent++;
       return;

@@ -235,7 +235,7 @@ Every figure below names the make target that measured it.
 
 #### Tests
 
-`make test` runs 140 shaper runs on fixed seeds: unit testbenches of the
+`make test` runs 151 shaper runs on fixed seeds: unit testbenches of the
 calendar and the update pipeline, random and directed top-level tests on the
 64-queue and 1,024-queue builds, and `smoke` and `all_queues` on the 4,096-queue
 build. Fourteen of them start the design from X instead of a random state.
@@ -389,9 +389,10 @@ policer's layout (`make pnr`) run outside CI. The tool notes in
 - A refill that moves a TAT earlier leaves the entity's old calendar entry in
   place, so a wake after it can be late by one calendar span plus the bound,
   as the specification states.
-- The saturation of the duplicate and range counts at 2^32 - 1 is not
-  simulated, because it takes about 2^32 heads. The counts are checked exactly
-  up to a few thousand heads.
+- The saturation of the duplicate and range counts at 2^32 - 1 and the
+  carry of the time base into `TIME_HI` are reached only through a backdoor
+  that writes the registers (`count_saturation`, `time_carry`), because 2^32
+  heads or clocks cannot be simulated.
 - The accuracy runs use the 64-queue build only, and the random tests
   configure at most 256 queues on the larger builds.
 - The reference build runs `smoke` and `all_queues` only.
