@@ -110,7 +110,8 @@ above apply in every top-level test.
        ``calendar_stress``
      - sel: ``a_no_select_in_pause``
    * - Host slots in idle cycles, forced after 1,024 cycles (Host slots)
-     - ``host_wait`` (longest wait of at least 1,000 cycles), ``random``,
+     - ``host_wait`` (longest wait of at least 1,000 cycles), ``forced_slot``
+       (every slot exactly 1,024 cycles after the response), ``random``,
        ``h1_commit_dequeue`` and ``h2_walk_race`` (request delay with nothing
        selectable)
      - sel: ``a_grant_when_idle``, ``a_grant_only_idle_or_forced``,
@@ -156,7 +157,8 @@ above apply in every top-level test.
      - cal: ``a_hold_no_visit``, ``a_reinsert_wait``, ``a_release_bound``
    * - Disabled entities and queues in flight dropped, enable by commit
        (Calendar, Commit)
-     - ``h4_disable``, ``jt_shp_cal``, ``calendar_stress``, ``random``
+     - ``h4_disable``, ``disable_drop`` (calendar flag dropped on disable and
+       set again on enable), ``jt_shp_cal``, ``calendar_stress``, ``random``
        (one commit in 20 disables)
      - cal: ``a_release_enabled``, ``a_release_enabled_1``. sel:
        ``a_enable``, ``a_node_enable``. top: ``a_queue_accounted``,
