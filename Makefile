@@ -33,14 +33,15 @@ include tools/tools.mk
 include tools/pnr.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
 
-.PHONY: ci lint elab test synth synth-1k synth-shp synth-shp-1k mutants
+.PHONY: ci lint elab test synth synth-1k synth-shp synth-shp-1k
 
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
-	$(MAKE) formal
+	$(MAKE) -j$(JOBS) formal
 	$(MAKE) coverage
 	$(MAKE) mutants
 
@@ -100,7 +101,3 @@ synth synth-1k synth-shp synth-shp-1k:
 	cat $(BUILD_DIR)/synth/$(SYNTH_BUILD)/summary.txt || status=1; \
 	[ $$status -eq 0 ] || tail -n 20 $(BUILD_DIR)/synth/$(SYNTH_BUILD)/synth.log; \
 	exit $$status
-
-# MUTANTS
-mutants:
-	sh dv/mutants/run.sh

@@ -1,14 +1,20 @@
 BUILD_DIR ?= build
 FORMAL_BUILD = $(abspath $(BUILD_DIR))/formal
 
-# Each run is a proof file and one of its tasks.
+# Each run is a proof file and one of its tasks. Every proof file of the
+# shaper, in formal/shaper, has a prove and a cover task.
 FORMAL_RUNS := state_forward.prove state_forward.cover swp_bound.prove swp_bound.cover \
   cnt_forward.prove cnt_forward.cover
+SHP_FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/shaper/*.sby))))
+SHP_FORMAL_RUNS := $(foreach proof,$(SHP_FORMAL_PROOFS),shp_$(proof).prove shp_$(proof).cover)
 
-.PHONY: formal $(FORMAL_RUNS:%=formal-%)
+.PHONY: formal formal-shp $(FORMAL_RUNS:%=formal-%) $(SHP_FORMAL_RUNS:%=formal-%)
 
-formal: $(FORMAL_RUNS:%=formal-%)
-	@echo "formal: $(words $(FORMAL_RUNS)) runs passed"
+formal: $(FORMAL_RUNS:%=formal-%) $(SHP_FORMAL_RUNS:%=formal-%)
+	@echo "formal: $(words $(FORMAL_RUNS) $(SHP_FORMAL_RUNS)) runs passed"
+
+formal-shp: $(SHP_FORMAL_RUNS:%=formal-%)
+	@echo "formal-shp: $(words $(SHP_FORMAL_RUNS)) runs passed"
 
 # SymbiYosys exits with zero only on a pass, so a failed, undecided or timed-out proof and an
 # unreached cover stop the target.
@@ -19,4 +25,13 @@ $(FORMAL_RUNS:%=formal-%): formal-%:
 	status=$$?; \
 	grep -h "summary: Elapsed clock\|DONE" $(FORMAL_BUILD)/$*.log; \
 	[ $$status -eq 0 ] || tail -n 20 $(FORMAL_BUILD)/$*.log; \
+	exit $$status
+
+$(SHP_FORMAL_RUNS:%=formal-%): formal-shp_%:
+	@mkdir -p $(FORMAL_BUILD)
+	@cd formal/shaper && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/shp_$* $(basename $*).sby \
+	  $(patsubst .%,%,$(suffix $*)) >$(FORMAL_BUILD)/shp_$*.log 2>&1; \
+	status=$$?; \
+	grep -h "summary: Elapsed clock\|DONE" $(FORMAL_BUILD)/shp_$*.log; \
+	[ $$status -eq 0 ] || tail -n 20 $(FORMAL_BUILD)/shp_$*.log; \
 	exit $$status

@@ -1,0 +1,4 @@
+.PHONY: mutants
+
+mutants:
+	sh dv/mutants/run.sh
