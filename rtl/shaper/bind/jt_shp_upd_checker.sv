@@ -3,7 +3,9 @@
 // verilator lint_off UNUSEDSIGNAL
 module jt_shp_upd_checker
   import jt_shp_pkg::*;
-(
+#(
+    parameter int NUM_QUEUES = 4096
+) (
     input logic clk,
     input logic rst_n,
 
@@ -20,6 +22,7 @@ module jt_shp_upd_checker
     input writeback_t                upd_node_wb,
     input logic                      upd_sel_port_ok,
     input logic                      upd_csr_done,
+    input readback_t                 upd_csr_readback,
 
     // S6 capped adds, queue, node and port
     input logic        [       2:0][1:0] update_s6,
@@ -265,7 +268,133 @@ module jt_shp_upd_checker
       csr_time
   ) + 1);
 
+  // SEQUENTIAL TATS
+  // Every op is applied alone in selection order to a record of the TATs,
+  // with the cost and limit formed above. The base an op meets in S6 (after
+  // forwarding and the node loop), every write-back and every host result
+  // must equal that record. A queue or node enters the record at its first
+  // write-back after reset, because init writes its TAT outside this unit.
+  localparam int NUM_NODES = node_count(NUM_QUEUES);
+
+  wide_t queue_record[NUM_QUEUES];
+  wide_t node_record [ NUM_NODES];
+  logic  queue_known [NUM_QUEUES];
+  logic  node_known  [ NUM_NODES];
+  wide_t port_record;
+
+  function automatic wide_t apply(op_t op, wide_t tat, wide_t cost, wide_t limit);
+    wide_t clamp;
+    clamp = limit <<< FRAC_W;
+    if (op.kind == OP_DEQUEUE) return ((tat > clamp) ? tat : clamp) + cost;
+    if (op.kind == OP_COMMIT && op.refill) return clamp;
+    return tat;
+  endfunction
+
+  // Op of S6 against the write-back of S7, which lands at the same edge
+  logic  queue_use_s6;
+  logic  node_use_s6;
+  logic  port_use_s6;
+  logic  port_write_s6;
+  logic  queue_known_s6;
+  logic  node_known_s6;
+  wide_t queue_base_s6;
+  wide_t node_base_s6;
+  logic  queue_known_r7;
+  logic  node_known_r7;
+  wide_t queue_expected_r7;
+  wide_t node_expected_r7;
+
+  always_comb begin
+    op_t op;
+    op = shadow_r[5];
+    queue_use_s6 = op.kind == OP_DEQUEUE ||
+        (op.kind inside {OP_COMMIT, OP_READ} && op.target == TARGET_QUEUE);
+    node_use_s6 = op.kind == OP_DEQUEUE ||
+        (op.kind inside {OP_COMMIT, OP_READ} && op.target == TARGET_NODE);
+    port_use_s6 = op.kind == OP_DEQUEUE ||
+        (op.kind inside {OP_COMMIT, OP_READ} && op.target == TARGET_PORT);
+    port_write_s6 = port_use_s6 && op.kind != OP_READ;
+
+    if (upd_queue_wb.valid && upd_queue_wb.index == op.queue) begin
+      queue_known_s6 = queue_use_s6;
+      queue_base_s6  = wide_t'(upd_queue_wb.tat);
+    end else begin
+      queue_known_s6 = queue_use_s6 && queue_known[op.queue[index_bits(NUM_QUEUES)-1:0]];
+      queue_base_s6  = queue_record[op.queue[index_bits(NUM_QUEUES)-1:0]];
+    end
+    if (upd_node_wb.valid && upd_node_wb.index == QUEUE_W'(op.node)) begin
+      node_known_s6 = node_use_s6;
+      node_base_s6  = wide_t'(upd_node_wb.tat);
+    end else begin
+      node_known_s6 = node_use_s6 && node_known[op.node[index_bits(NUM_NODES)-1:0]];
+      node_base_s6  = node_record[op.node[index_bits(NUM_NODES)-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) queue_known[queue] <= 1'b0;
+      for (int node = 0; node < NUM_NODES; node++) node_known[node] <= 1'b0;
+      port_record       <= '0;
+      queue_known_r7    <= 1'b0;
+      node_known_r7     <= 1'b0;
+      queue_expected_r7 <= '0;
+      node_expected_r7  <= '0;
+    end else begin
+      if (upd_queue_wb.valid) begin
+        queue_known[upd_queue_wb.index[index_bits(NUM_QUEUES)-1:0]]  <= 1'b1;
+        queue_record[upd_queue_wb.index[index_bits(NUM_QUEUES)-1:0]] <= wide_t'(upd_queue_wb.tat);
+      end
+      if (upd_node_wb.valid) begin
+        node_known[upd_node_wb.index[index_bits(NUM_NODES)-1:0]]  <= 1'b1;
+        node_record[upd_node_wb.index[index_bits(NUM_NODES)-1:0]] <= wide_t'(upd_node_wb.tat);
+      end
+      if (port_write_s6) begin
+        port_record <=
+            apply(shadow_r[5], port_record, cost_r[6][PORT_BUCKET], limit_r[6][PORT_BUCKET]);
+      end
+      queue_known_r7 <= queue_known_s6;
+      node_known_r7 <= node_known_s6;
+      queue_expected_r7 <= apply(shadow_r[5], queue_base_s6, cost_r[6][0], limit_r[6][0]);
+      node_expected_r7 <= apply(shadow_r[5], node_base_s6, cost_r[6][1], limit_r[6][1]);
+    end
+  end
+
+  a_queue_base_sequential :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_known_s6 |-> wide_t'(base_s6[0]) == queue_base_s6);
+
+  a_node_base_sequential :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_known_s6 |-> wide_t'(base_s6[1]) == node_base_s6);
+
+  a_port_sequential :
+  assert property (@(posedge clk) disable iff (!rst_n) wide_t'(port_tat_r) == port_record);
+
+  a_queue_writeback_sequential :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_queue_wb.valid && queue_known_r7 |-> wide_t'(upd_queue_wb.tat) == queue_expected_r7);
+
+  a_node_writeback_sequential :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_node_wb.valid && node_known_r7 |-> wide_t'(upd_node_wb.tat) == node_expected_r7);
+
+  a_queue_result_sequential :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_csr_done && shadow_r[6].target == TARGET_QUEUE && queue_known_r7 |->
+      wide_t'(upd_csr_readback.tat) == queue_expected_r7);
+
+  a_node_result_sequential :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_csr_done && shadow_r[6].target == TARGET_NODE && node_known_r7 |->
+      wide_t'(upd_csr_readback.tat) == node_expected_r7);
+
+  a_port_result_sequential :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_csr_done && shadow_r[6].target == TARGET_PORT |->
+      wide_t'(upd_csr_readback.tat) == port_record);
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
-bind jt_shp_upd jt_shp_upd_checker u_upd_checker (.*);
+bind jt_shp_upd jt_shp_upd_checker #(.NUM_QUEUES(NUM_QUEUES)) u_upd_checker (.*);
