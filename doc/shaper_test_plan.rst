@@ -13,7 +13,7 @@ apart from the model, and replay every logged selection through them.
 
 Checker modules are bound to every unit in all top-level runs, and the two
 unit testbenches bind their own unit's checker. ``make test`` runs the
-shaper's test list (151 runs) with assertions on, together with the
+shaper's test list (164 runs) with assertions on, together with the
 policer's. A top-level run starts from a random two-state state of
 ``jt_shp_top``, and a run marked ``+FOUR_STATE`` starts from X instead.
 
@@ -165,7 +165,7 @@ above apply in every top-level test.
        ``a_node_accounted``
    * - A refill that moves a TAT earlier, a wake late by up to one span plus
        L max (Calendar)
-     - ``wake_moved``, ``commit_states``
+     - ``wake_moved``, ``refill_parked``, ``commit_states``
      - cal: ``a_release_bound``, measured from the latest wake the entity
        had while on the calendar
    * - A selectable queue chosen within its bound (Calendar)
@@ -399,6 +399,19 @@ tests hold the cases of the design review's findings H1 to H5.
      - a refill that moves a wake ahead of the old entry, then a commit that
        moves it behind, with old entries inside and beyond the calendar span,
        each dequeue within one span plus both bounds of its wake
+   * - ``refill_parked``
+     - 64, 1,024, 4,096 (two seeds)
+     - two queues of one node parked beyond the wheel at 8 kb/s
+       (M = 166,500, E = 25) with 64-byte heads, each then refilled with
+       10 clocks a byte. The first dequeue after the refill must come at
+       once and leave the queue in debt with its old entry in place. The wake
+       of the second is taken from the reference model's TAT. One queue is
+       refilled at a random point of its entry's turn, and its flags are read
+       before that wake (head and calendar set, ok clear, TAT exact). The
+       other is refilled just after its entry was put back, with a debt of
+       32 clocks, which leaves the old entry about one span ahead of the
+       wake. Figures: the delay of each second dequeue after its
+       wake, at most 32 S + L max (139,584 clocks at 4,096 queues)
    * - ``unshaped_levels``
      - 64
      - debt kept through a commit to M = 0 without refill at the queue, the
@@ -434,14 +447,18 @@ when a figure misses its limit.
      - Builds
      - What it checks
    * - ``accuracy_queue``, ``accuracy_node``, ``accuracy_port``
-     - 64, 16 runs each
+     - 64, 16 runs each. 1,024, three runs each (``+RATE`` 0, 7 and 15)
      - one queue, one node of 16 queues or the port (32 queues) saturated
        with 64 to 9,216-byte frames for 2,000,000 cycles at one of 16 rates
        from 8 kb/s to 200 Gb/s (``+RATE``), every dequeue replayed. Figures:
        bytes at most B + R x t plus one frame (eight for a node or the port)
        and at least R x t less one frame, the TAT read back equal to the
        test's own bucket, debt reached, no credit lost to the clamp in debt,
-       and the TAT advance equal to the exact sum of the debits
+       and the TAT advance equal to the exact sum of the debits. The two TAT
+       figures are the size of the difference in 2^-24 clocks, and an
+       unknown difference counts as the largest. On 1,024 queues the
+       calendar spans 32,768 clocks, so the slowest rate parks its bucket
+       beyond the wheel for about 60 turns
    * - ``throughput``
      - 64
      - 16 and then 24 unshaped backlogged queues for 20,000 cycles each.
@@ -455,10 +472,10 @@ when a figure misses its limit.
        most D = 7 dequeues of the node after the one that put it in debt,
        and the node's TAT read back exact
    * - ``reselect_10k``, ``all_queues``, ``h3_calendar_load``,
-       ``small_tolerance``
+       ``small_tolerance``, ``refill_parked``
      - as above
-     - the reselection distance, idle cycles and shares, the wait once due
-       and the credit lost per wake
+     - the reselection distance, idle cycles and shares, the wait once due,
+       the credit lost per wake and the delay of a wake after a refill
 
 Stress tests
 ------------
@@ -660,10 +677,14 @@ Not yet covered
   two tests fail there instead of running.
 - Every test clears the counts while illegal heads are held back, so a head
   counted in the cycle a clear takes effect is never exercised.
-- The accuracy runs use the 64-queue build only, one seed a rate. The random
-  tests configure at most 256 queues on the 1,024-queue build, and the
-  reference build runs ``smoke`` (also from X) and ``all_queues`` only. Most
-  directed tests run on the 64-queue build alone.
+- The accuracy runs use one seed a rate, all 16 rates on the 64-queue build
+  and three on the 1,024-queue build, and none on the reference build. The
+  random tests configure at most 256 queues on the 1,024-queue build, and the
+  reference build runs ``smoke`` (also from X), ``all_queues`` and
+  ``refill_parked`` only. Most directed tests run on the 64-queue build alone.
+- ``refill_parked`` puts the old entry about one span ahead of the wake, but
+  the walkers are not behind when it comes up, so its delays stay below one
+  span and the L max part of the bound is not reached.
 - The ok flag in ``READ_FLAGS`` of a queue or node is checked one way. It
   must not be set while the bucket is in debt, but a clear flag is checked
   only through the calendar flag, as above. The head and in-flight flags of a

@@ -7,8 +7,8 @@ class jt_shp_bucket;
   int unsigned expo;
   longint unsigned tolerance;
   int adjust;
-  jt_shp_tat_t tat;
-  jt_shp_tat_t credit_lost;  // raised by the floor at t - tau, 2^-24 clocks
+  jt_shp_tat_t tat = 0;
+  jt_shp_tat_t credit_lost = 0;  // raised by the floor at t - tau, 2^-24 clocks
   int unsigned floors;
   longint unsigned bytes;
   longint unsigned packets;
@@ -17,14 +17,14 @@ class jt_shp_bucket;
   // Once a debit has left the bucket in debt, every later floor is credit lost to lateness, and
   // without one the TAT moves by exactly the sum of the debits.
   bit in_debt_seen;
-  jt_shp_tat_t debt_tat;  // TAT after that first debit
-  jt_shp_tat_t debt_debits;  // sum of the debits since
+  jt_shp_tat_t debt_tat = 0;  // TAT after that first debit
+  jt_shp_tat_t debt_debits = 0;  // sum of the debits since
   int unsigned debt_floors;
 
   // TAT after every op of a cycle, for the set-aside check of nodes and the port
   longint history_cycle[$];
   jt_shp_tat_t history_tat[$];
-  jt_shp_tat_t history_base;  // TAT before the oldest entry kept
+  jt_shp_tat_t history_base = 0;  // TAT before the oldest entry kept
 
   function void set_profile(jt_shp_profile_s profile);
     mant = profile.mant;

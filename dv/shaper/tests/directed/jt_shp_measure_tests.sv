@@ -14,6 +14,15 @@ class jt_shp_accuracy_test extends jt_shp_directed_base;
     this.level = level;
   endfunction
 
+  // Size of a TAT difference in 2^-24 clocks, held below 2^62 so that it fits a figure. An unknown
+  // difference counts as the largest.
+  static function longint magnitude(jt_shp_tat_t value);
+    jt_shp_tat_t limit = jt_shp_tat_t'(1) <<< 62;
+    if ($isunknown(value)) return longint'(limit);
+    if (value < 0) value = -value;
+    return longint'((value > limit) ? limit : value);
+  endfunction
+
   static function real rate_bits(int index);
     return 8.0e3 * ((200.0e9 / 8.0e3) ** (index / 15.0));
   endfunction
@@ -58,6 +67,11 @@ class jt_shp_accuracy_test extends jt_shp_directed_base;
       commit_tracked(JT_SHP_TARGET_QUEUE, queue, make_profile(0, 0, 0, 0), 1, slot);
     commit_tracked(level, 0, profile, 1, slot);
     bucket = bucket_of(level, 0);
+
+    // Unknown sums would let the exact TAT check below pass whatever the TAT, so they are cleared
+    // before the first debit.
+    bucket.debt_debits = 0;
+    bucket.credit_lost = 0;
     start_time = time_of(slot);
     $display("%s: %s at %e b/s, %f clocks a byte, M %0d E %0d (%f), tolerance %0d clocks",
              env.test_name, jt_shp_target_name(level), rate_bits(rate_index), interval,
@@ -101,15 +115,15 @@ class jt_shp_accuracy_test extends jt_shp_directed_base;
     // From the first debit that left the bucket in debt, no credit may be lost to the floor, and
     // the TAT read back must have moved by exactly the sum of the debits since.
     read_tat(level, 0, seen, flags);
-    figure("tat_own_difference_units", (seen == bucket.tat) ? 0 : 1, 0);
+    figure("tat_own_difference_units", magnitude(seen - bucket.tat), 0);
     if (seen != bucket.tat)
       $display("%s: TAT read %s, own bucket %s", env.test_name, jt_shp_tat_text(seen),
                jt_shp_tat_text(bucket.tat));
     figure("reached_debt", bucket.in_debt_seen, 1, 1);
     figure("floor_losses_in_debt", bucket.debt_floors, 0);
     if (bucket.in_debt_seen)
-      figure("tat_advance_minus_debits_units",
-             (seen - bucket.debt_tat - bucket.debt_debits == 0) ? 0 : 1, 0);
+      figure("tat_advance_minus_debits_units", magnitude(seen - bucket.debt_tat -
+                                                         bucket.debt_debits), 0);
     env.pause_force = 0;
     env.final_check();
   endtask
