@@ -59,9 +59,23 @@ module jt_shp_sel_checker
   longint unsigned forced_grants;
   longint unsigned selections;
 
+  // SELECTION WAIT
+  // A queue that stays ready is chosen within SELECTION_BOUND counted cycles.
+  // The wait of each queue, in counted cycles ready and not chosen, is held as
+  // bit planes across all queues, so every step is a vector operation.
+  localparam int SELECTION_BOUND = NUM_QUEUES + NUM_QUEUES / 1024 + 1;
+  localparam int WAIT_BITS = $clog2(SELECTION_BOUND + 1);
+
+  logic [NUM_QUEUES-1:0] wait_plane[WAIT_BITS];
+  logic [NUM_QUEUES-1:0] late;
+  int unsigned longest_wait;
+  int unsigned current_longest;
+
   // CURRENT CYCLE
   logic [NUM_QUEUES-1:0] node_open_wide;
+  logic [NUM_QUEUES-1:0] ready;  // selectable but for the port ok and pause
   logic [NUM_QUEUES-1:0] selectable;
+  logic counted;
   logic any_selectable;
   logic host_forced;
   int expected_choice;
@@ -122,8 +136,10 @@ module jt_shp_sel_checker
         QUEUES_PER_NODE{sel_ncal_enable[node] && node_ok[node]}
       };
     end
-    selectable = sel_hin_head & ok & ~sel_qcal_service & sel_qcal_enable & node_open_wide &
-        {NUM_QUEUES{upd_sel_port_ok && !pause_seen && !mem_sel_init_busy}};
+    ready = sel_hin_head & ok & ~sel_qcal_service & sel_qcal_enable & node_open_wide &
+        {NUM_QUEUES{!mem_sel_init_busy}};
+    counted = upd_sel_port_ok && !pause_seen;
+    selectable = ready & {NUM_QUEUES{counted}};
     any_selectable = selectable != '0;
     host_forced = csr_sel_host_valid && host_wait >= HOST_WAIT_LIMIT;
     expected_choice = round_robin_choice(selectable, last_node, last_queue);
@@ -168,6 +184,9 @@ module jt_shp_sel_checker
       expected_node_ok_q     <= '1;
       expected_node_enable_q <= '0;
       expected_read_flags_q  <= '0;
+      for (int position = 0; position < WAIT_BITS; position++) begin
+        wait_plane[position] <= '0;
+      end
     end else begin
       automatic logic                  dequeue = any_selectable && !host_forced;
       automatic logic [NUM_QUEUES-1:0] chosen = '0;
@@ -253,6 +272,45 @@ module jt_shp_sel_checker
                                                      (csr_sel_host_op.enable ? node_commit : '0)) :
           sel_ncal_enable;
       expected_read_flags_q <= sel_csr_host_grant ? expected_flags : sel_csr_read_flags;
+
+      // Selection wait
+      begin
+        automatic logic [NUM_QUEUES-1:0] carry = ready & ~select & {NUM_QUEUES{counted}};
+        automatic logic [NUM_QUEUES-1:0] keep = ready & ~select;
+        for (int position = 0; position < WAIT_BITS; position++) begin
+          wait_plane[position] <= (wait_plane[position] ^ carry) & keep;
+          carry = carry & wait_plane[position];
+        end
+      end
+    end
+  end
+
+  // Bound compare and the longest current wait, from the top plane down
+  always_comb begin
+    automatic logic [NUM_QUEUES-1:0] equal = '1;
+    automatic logic [NUM_QUEUES-1:0] above = '0;
+    automatic logic [NUM_QUEUES-1:0] leaders = '1;
+    current_longest = 0;
+    for (int position = WAIT_BITS - 1; position >= 0; position--) begin
+      if (((SELECTION_BOUND >> position) & 1) != 0) begin
+        equal &= wait_plane[position];
+      end else begin
+        above |= equal & wait_plane[position];
+        equal &= ~wait_plane[position];
+      end
+      if ((leaders & wait_plane[position]) != '0) begin
+        leaders &= wait_plane[position];
+        current_longest |= 1 << position;
+      end
+    end
+    late = above | equal;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      longest_wait <= 0;
+    end else if (current_longest > longest_wait) begin
+      longest_wait <= current_longest;
     end
   end
 
@@ -271,6 +329,11 @@ module jt_shp_sel_checker
 
   a_op :
   assert property (@(posedge clk) disable iff (!rst_n) sel_op_s1 == expected_op_q);
+
+  // A queue that stays ready for SELECTION_BOUND counted cycles is chosen in one of them.
+  a_selection_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) late == '0)
+  else $error("%m: queues ready for %0d counted cycles and not chosen: %h", SELECTION_BOUND, late);
 
   // HOST SLOTS
   a_host_op_kind :
@@ -347,7 +410,8 @@ module jt_shp_sel_checker
   cover property (@(posedge clk) disable iff (!rst_n) sel_csr_host_grant ##1 select != '0);
 
   final begin
-    $display("selector %m selections %0d forced host grants %0d", selections, forced_grants);
+    $display("selector %m selections %0d forced host grants %0d longest wait %0d", selections,
+             forced_grants, longest_wait);
   end
 
   // verilator lint_on SYNCASYNCNET

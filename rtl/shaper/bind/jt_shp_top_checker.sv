@@ -1,4 +1,4 @@
-// Assertions across units: an enabled entity in debt is always accounted for, and control is never unknown.
+// Assertions across units: ownership, heads to dequeues, accounting of debt, and known control.
 // Whole structs are taken and only some of their fields are read.
 // verilator lint_off UNUSEDSIGNAL
 module jt_shp_top_checker
@@ -11,6 +11,7 @@ module jt_shp_top_checker
     input logic rst_n,
 
     input op_t                   sel_op_s1,
+    input logic [NUM_QUEUES-1:0] queue_select,
     input logic [NUM_QUEUES-1:0] queue_ok,
     input logic [NUM_QUEUES-1:0] queue_service,
     input logic [NUM_QUEUES-1:0] queue_enable,
@@ -18,6 +19,12 @@ module jt_shp_top_checker
     input logic [ NUM_NODES-1:0] node_enable,
     input logic [NUM_QUEUES-1:0] qcal_sel_calendar,
     input logic [ NUM_NODES-1:0] ncal_sel_calendar,
+
+    // HEADS
+    input logic               qm_shp_head_valid,
+    input logic [QUEUE_W-1:0] qm_shp_head_queue,
+    input logic               hin_sel_head_set,
+    input logic [QUEUE_W-1:0] hin_sel_head_queue,
 
     // CONTROL BETWEEN UNITS
     input logic       [NUM_QUEUES-1:0] queue_head,
@@ -75,11 +82,16 @@ module jt_shp_top_checker
   end
 
   // IN-FLIGHT ENTITIES
+  // The window holds the ops selected in the seven cycles before this one.
+  logic [NUM_QUEUES-1:0] dequeue_in_flight;
+
   always_comb begin
     queue_in_flight = '0;
-    node_in_flight  = '0;
+    node_in_flight = '0;
+    dequeue_in_flight = '0;
     for (int stage = 0; stage < IN_FLIGHT; stage++) begin
       if (window[stage].kind == OP_DEQUEUE) begin
+        dequeue_in_flight[window[stage].queue[QUEUE_INDEX_W-1:0]] = 1'b1;
         queue_in_flight[window[stage].queue[QUEUE_INDEX_W-1:0]] = 1'b1;
         node_in_flight[window[stage].node[NODE_INDEX_W-1:0]] = 1'b1;
       end else if (window[stage].kind != OP_BUBBLE) begin
@@ -107,6 +119,57 @@ module jt_shp_top_checker
   a_node_accounted :
   assert property (@(posedge clk) disable iff (!rst_n) node_lost == '0)
   else $error("%m: enabled nodes in debt with no entry: %h", node_lost);
+
+  // OWNERSHIP
+  // No queue is chosen again while its dequeue is between selection and write-back.
+  a_select_not_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_select & dequeue_in_flight) == '0)
+  else $error("%m: queues chosen with a dequeue in flight: %h", queue_select & dequeue_in_flight);
+
+  // HEADS TO DEQUEUES
+  // Heads are followed at the ports. A head is outstanding from its offer up to
+  // the cycle before its dequeue, and an offer is taken when none is.
+  logic [NUM_QUEUES-1:0] offered;
+  logic [NUM_QUEUES-1:0] dequeued;
+  logic [NUM_QUEUES-1:0] outstanding;
+  logic [NUM_QUEUES-1:0] taken;
+  logic [NUM_QUEUES-1:0] outstanding_r;
+  logic [NUM_QUEUES-1:0] taken_r;
+  logic [NUM_QUEUES-1:0] head_set;
+
+  // A shift past the top bit leaves zero, so an index of Q or more marks no
+  // queue. The valid selects rather than shifts, because an idle index may be unknown.
+  always_comb begin
+    offered = qm_shp_head_valid ? NUM_QUEUES'(1) << qm_shp_head_queue : '0;
+    dequeued = shp_qm_deq_valid ? NUM_QUEUES'(1) << shp_qm_deq_queue : '0;
+    head_set = hin_sel_head_set ? NUM_QUEUES'(1) << hin_sel_head_queue : '0;
+    outstanding = outstanding_r & ~dequeued;
+    taken = offered & ~outstanding;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_r <= '0;
+      taken_r       <= '0;
+    end else begin
+      outstanding_r <= taken | outstanding;
+      taken_r       <= taken;
+    end
+  end
+
+  a_dequeue_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shp_qm_deq_valid |-> int'(shp_qm_deq_queue) < NUM_QUEUES &&
+      outstanding_r[shp_qm_deq_queue[QUEUE_INDEX_W-1:0]]);
+
+  a_heads_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_set == taken_r && (!hin_sel_head_set || int'(hin_sel_head_queue) < NUM_QUEUES));
+
+  // A selection needs a head outstanding that was taken two cycles ago or earlier.
+  a_select_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_select & ~(outstanding & ~taken_r)) == '0);
 
   // KNOWN CONTROL
   // Memories and datapath registers start unknown, so every flag and valid,
@@ -176,6 +239,11 @@ bind jt_shp_top jt_shp_top_checker #(
     .clk               (clk),
     .rst_n             (rst_n),
     .sel_op_s1         (sel_op_s1),
+    .queue_select      (u_sel.select),
+    .qm_shp_head_valid (qm_shp_head_valid),
+    .qm_shp_head_queue (qm_shp_head_queue),
+    .hin_sel_head_set  (hin_sel_head_set),
+    .hin_sel_head_queue(hin_sel_head_queue),
     .queue_ok          (u_sel.ok),
     .queue_service     (u_sel.service),
     .queue_enable      (u_sel.enable),
