@@ -15,6 +15,7 @@ RTL_LIST := rtl/jt_rtl.f
 # SHAPER BUILDS
 PARAMS_shp_full := $(shell sed -n 's/^-G//p' rtl/shaper/jt_shp_full.f)
 PARAMS_shp_1k := $(shell sed -n 's/^-G//p' rtl/shaper/jt_shp_1k.f)
+PARAMS_shp_512 := $(shell sed -n 's/^-G//p' rtl/shaper/jt_shp_512.f)
 PARAMS_shp_small := $(shell sed -n 's/^-G//p' rtl/shaper/jt_shp_small.f)
 SHP_RTL_LIST := rtl/shaper/jt_shp_rtl.f
 SHP_TB_LIST := dv/shaper/tb/jt_shp_tb.f
@@ -35,7 +36,7 @@ include formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
-.PHONY: ci lint elab test synth synth-1k synth-shp synth-shp-1k
+.PHONY: ci lint elab test synth synth-1k synth-shp synth-shp-1k synth-shp-512
 
 ci:
 	$(MAKE) lint
@@ -82,14 +83,15 @@ synth: SYNTH_BUILD := full
 synth-1k: SYNTH_BUILD := 1k
 synth-shp: SYNTH_BUILD := shp_full
 synth-shp-1k: SYNTH_BUILD := shp_1k
+synth-shp-512: SYNTH_BUILD := shp_512
 synth synth-1k: SYNTH_TOP := jt_top
 synth synth-1k: SYNTH_LIST := $(RTL_LIST)
 synth synth-1k: SYNTH_CONSTRAINTS := syn/jt_top.sdc
-synth-shp synth-shp-1k: SYNTH_TOP := jt_shp_top
-synth-shp synth-shp-1k: SYNTH_LIST := $(SHP_RTL_LIST)
-synth-shp synth-shp-1k: SYNTH_CONSTRAINTS := syn/jt_shp_top.sdc
+synth-shp synth-shp-1k synth-shp-512: SYNTH_TOP := jt_shp_top
+synth-shp synth-shp-1k synth-shp-512: SYNTH_LIST := $(SHP_RTL_LIST)
+synth-shp synth-shp-1k synth-shp-512: SYNTH_CONSTRAINTS := syn/jt_shp_top.sdc
 
-synth synth-1k synth-shp synth-shp-1k:
+synth synth-1k synth-shp synth-shp-1k synth-shp-512:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
 	rm -rf $(BUILD_DIR)/synth/$(SYNTH_BUILD)
 	mkdir -p $(BUILD_DIR)/synth/$(SYNTH_BUILD)

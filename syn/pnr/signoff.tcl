@@ -112,34 +112,37 @@ report_checks -path_delay min -group_path_count 5 -format full_clock_expanded \
 
 # HOLD INPUT
 # The downstream hold reaches the enable of every pipeline flop and memory, so
-# its paths are split by endpoint into flops and macro pins.
+# its paths are split by endpoint into flops and macro pins. A block without
+# such an input skips this section.
 set hold_input [dict create]
-foreach corner $::env(CORNERS) {
-  foreach side {max min} {
-    set ends [find_timing_paths -from [get_ports down_tcm_hold] -path_delay $side \
-      -corner $corner -group_path_count 1000000 -endpoint_path_count 1]
-    set counts [dict create flop 0 macro 0]
-    set worst [dict create flop "" macro ""]
-    foreach path_end $ends {
-      set instance [sta::sta_to_db_inst [[get_property $path_end endpoint] instance]]
-      set kind [expr {[[$instance getMaster] isBlock] ? "macro" : "flop"}]
-      set slack [get_property $path_end slack]
-      dict incr counts $kind
-      if {[dict get $worst $kind] eq "" || $slack < [dict get $worst $kind]} {
-        dict set worst $kind $slack
+if {[llength [get_ports -quiet down_tcm_hold]] > 0} {
+  foreach corner $::env(CORNERS) {
+    foreach side {max min} {
+      set ends [find_timing_paths -from [get_ports down_tcm_hold] -path_delay $side \
+        -corner $corner -group_path_count 1000000 -endpoint_path_count 1]
+      set counts [dict create flop 0 macro 0]
+      set worst [dict create flop "" macro ""]
+      foreach path_end $ends {
+        set instance [sta::sta_to_db_inst [[get_property $path_end endpoint] instance]]
+        set kind [expr {[[$instance getMaster] isBlock] ? "macro" : "flop"}]
+        set slack [get_property $path_end slack]
+        dict incr counts $kind
+        if {[dict get $worst $kind] eq "" || $slack < [dict get $worst $kind]} {
+          dict set worst $kind $slack
+        }
       }
-    }
-    foreach kind {flop macro} {
-      if {[dict get $counts $kind] == 0} {
-        lappend failures "hold input times no $kind endpoint at corner $corner"
-        dict set worst $kind unknown
+      foreach kind {flop macro} {
+        if {[dict get $counts $kind] == 0} {
+          lappend failures "hold input times no $kind endpoint at corner $corner"
+          dict set worst $kind unknown
+        }
       }
+      dict set hold_input $corner $side [list $counts $worst]
     }
-    dict set hold_input $corner $side [list $counts $worst]
   }
+  report_checks -from [get_ports down_tcm_hold] -path_delay max -group_path_count 3 \
+    -format full_clock_expanded > $::env(REPORTS_DIR)/signoff_hold_input.rpt
 }
-report_checks -from [get_ports down_tcm_hold] -path_delay max -group_path_count 3 \
-  -format full_clock_expanded > $::env(REPORTS_DIR)/signoff_hold_input.rpt
 
 # INPUT TO OUTPUT
 # Every output is driven from a register, so no path may run from an input to
@@ -200,7 +203,7 @@ foreach corner $::env(CORNERS) {
   lassign [dict get $timing $corner min] slack total
   puts $channel [format "hold at %s: worst %.1f ps, total %.1f ps" $corner $slack $total]
 }
-foreach corner $::env(CORNERS) {
+foreach corner [dict keys $hold_input] {
   foreach side {max min} check {setup hold} {
     lassign [dict get $hold_input $corner $side] counts worst
     puts $channel [format "hold input %s at %s: %s to %d flops, %s to %d macro pins" \

@@ -2,7 +2,8 @@
 // The time base and the head counts only reach their upper bits after 2^32 cycles, so these
 // tests move the registers there by a deposit. The bound checkers' step assertions are killed
 // for the two edges around a deposit, because a deposit is a step no design could take.
-// Under Verilator, which cannot force these flops, the two tests fail rather than pass untried.
+// Under Verilator, which cannot force these flops, and on a netlist, the two tests fail rather
+// than pass untried.
 class jt_shp_backdoor;
   static logic [63:0] time_value;
   static logic [31:0] count_value;
@@ -11,6 +12,8 @@ class jt_shp_backdoor;
   static task shift_time(jt_shp_env env, longint delta);
 `ifdef VERILATOR
     env.fail("Verilator cannot force a flop written by a nonblocking assignment");
+`elsif JT_NETLIST
+    env.fail("the gate-level build has no design hierarchy to deposit into");
 `else
     @(negedge env.vif.clk);
     $assertkill(0, tb_shp.dut.u_csr.u_csr_checker.a_time_advances);
@@ -30,6 +33,8 @@ class jt_shp_backdoor;
   static task set_counts(jt_shp_env env, logic [31:0] value);
 `ifdef VERILATOR
     env.fail("Verilator cannot force a flop written by a nonblocking assignment");
+`elsif JT_NETLIST
+    env.fail("the gate-level build has no design hierarchy to deposit into");
 `else
     @(negedge env.vif.clk);
     $assertkill(0, tb_shp.dut.u_csr.u_csr_checker.a_duplicate_step);
