@@ -149,6 +149,8 @@ class jt_shp_axi_host;
           if (response_cycle < 0) response_cycle = vif.cycle;
           if (ready) begin
             resp = vif.bresp;
+            if ($isunknown(vif.bresp))
+              error($sformatf("write to 0x%03h answered response %b", address, vif.bresp));
             break;
           end
         end

@@ -200,6 +200,19 @@ module jt_shp_cal_bench
     bit                insert;
     int                entity;
 
+    // Unknown outputs
+    if ($isunknown(cal_sel_calendar)) begin
+      errors++;
+      $error("%m: t=%0d calendar flags unknown: %b", now, cal_sel_calendar);
+    end
+    for (int walker = 0; walker < WALKERS; walker++) begin
+      if ($isunknown(cal_sel_release[walker].valid) ||
+          (cal_sel_release[walker].valid && $isunknown(cal_sel_release[walker].index))) begin
+        errors++;
+        $error("%m: t=%0d walker %0d release unknown: %b", now, walker, cal_sel_release[walker]);
+      end
+    end
+
     // Flags at the start of the cycle
     difference = cal_sel_calendar ^ model_flag;
     if (difference != '0) begin
@@ -623,7 +636,7 @@ module jt_shp_cal_bench
       if (model_flag[entity] && peak_wake[entity] > latest) latest = peak_wake[entity];
     end
     while (now <= latest + BOUND + 2) next_cycle();
-    if (model_flag != '0 || cal_sel_calendar != '0) begin
+    if (model_flag != '0 || cal_sel_calendar !== '0) begin
       errors++;
       $error("%m: t=%0d entries left after the drain: %0d", now, $countones(cal_sel_calendar));
     end

@@ -716,8 +716,8 @@ module tb_jt_shp_upd;
       if (entry.tat == wide_t'(time_now) * FRAC_SCALE) hit({name, "_due_on_the_clock"});
       if (!due && entry.tat <= (wide_t'(time_now) + 1) * FRAC_SCALE)
         hit({name, "_debt_below_one_clock"});
-      if (!actual.valid) fail($sformatf("%s write-back missing", name));
-      else if (actual.index != entry.index || actual.dequeue != entry.dequeue)
+      if (actual.valid !== 1'b1) fail($sformatf("%s write-back missing", name));
+      else if (actual.index !== entry.index || actual.dequeue !== entry.dequeue)
         fail($sformatf(
              "%s write-back index %0d dequeue %0d, expected %0d %0d",
              name,
@@ -726,9 +726,9 @@ module tb_jt_shp_upd;
              entry.index,
              entry.dequeue
              ));
-      else if (tat != entry.tat)
+      else if (tat !== entry.tat)
         fail($sformatf("%s %0d TAT %0d, expected %0d", name, entry.index, tat, entry.tat));
-      else if (actual.due != due || wide_t'(actual.wake) != wake_of_model(entry.tat))
+      else if (actual.due !== due || wide_t'(actual.wake) !== wake_of_model(entry.tat))
         fail($sformatf(
              "%s %0d due %0d wake %0d, expected %0d %0d",
              name,
@@ -742,7 +742,7 @@ module tb_jt_shp_upd;
              ));
       if (node_bucket) node_expect.delete(cycle);
       else queue_expect.delete(cycle);
-    end else if (actual.valid) begin
+    end else if (actual.valid !== 1'b0) begin
       fail($sformatf("%s write-back of %0d not expected", name, actual.index));
     end
   endfunction
@@ -756,7 +756,8 @@ module tb_jt_shp_upd;
       dequeue_expect_t entry;
       entry = dequeue_expect[cycle];
       dequeues_checked++;
-      if (!upd_qm_deq_valid || upd_qm_deq_queue != entry.queue || upd_qm_deq_length != entry.length)
+      if (upd_qm_deq_valid !== 1'b1 || upd_qm_deq_queue !== entry.queue ||
+          upd_qm_deq_length !== entry.length)
         fail($sformatf(
              "dequeue port %0d %0d %0d, expected queue %0d length %0d",
              upd_qm_deq_valid,
@@ -766,7 +767,8 @@ module tb_jt_shp_upd;
              entry.length
              ));
       dequeue_expect.delete(cycle);
-    end else if (upd_qm_deq_valid || upd_qm_deq_queue != '0 || upd_qm_deq_length != '0) begin
+    end else if (upd_qm_deq_valid !== 1'b0 || upd_qm_deq_queue !== '0 ||
+                 upd_qm_deq_length !== '0) begin
       fail("dequeue port not idle");
     end
 
@@ -778,14 +780,14 @@ module tb_jt_shp_upd;
       readback_expect_t entry;
       entry = readback_expect[cycle];
       readbacks_checked++;
-      if (!upd_csr_done) fail("host op result missing");
-      else if (upd_csr_readback.profile != entry.profile)
+      if (upd_csr_done !== 1'b1) fail("host op result missing");
+      else if (upd_csr_readback.profile !== entry.profile)
         fail($sformatf("readback profile %h, expected %h", upd_csr_readback.profile, entry.profile
              ));
-      else if (wide_t'(upd_csr_readback.tat) != entry.tat)
+      else if (wide_t'(upd_csr_readback.tat) !== entry.tat)
         fail($sformatf("readback TAT %0d, expected %0d", wide_t'(upd_csr_readback.tat), entry.tat));
       readback_expect.delete(cycle);
-    end else if (upd_csr_done) begin
+    end else if (upd_csr_done !== 1'b0) begin
       fail("host op result not expected");
     end
 
@@ -798,7 +800,7 @@ module tb_jt_shp_upd;
     if (port_tat == wide_t'(time_now) * FRAC_SCALE) hit("port_ok_on_the_clock");
     if (!port_ok && port_tat <= (wide_t'(time_now) + 1) * FRAC_SCALE)
       hit("port_debt_below_one_clock");
-    if (upd_sel_port_ok != port_ok)
+    if (upd_sel_port_ok !== port_ok)
       fail($sformatf("port ok %0d, expected %0d (port TAT %0d)", upd_sel_port_ok, port_ok, port_tat
            ));
   endfunction

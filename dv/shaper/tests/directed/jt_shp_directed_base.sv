@@ -89,6 +89,11 @@ class jt_shp_bucket;
     return tat <= clocks(time_value);
   endfunction
 
+  // An unknown TAT returns 0, so that it is never taken as due.
+  function bit due_through(longint cycle, longint time_value);
+    return tat_through(cycle) <= clocks(time_value);
+  endfunction
+
   // TAT after every op of the given cycle or earlier
   function jt_shp_tat_t tat_through(longint cycle);
     jt_shp_tat_t result = history_base;
@@ -452,11 +457,11 @@ virtual class jt_shp_directed_base extends jt_shp_test_base;
       if (!queue_state.due(time_value))
         env.fail($sformatf("%s: queue %0d selected at t=%0d, its TAT %s is not due", what, queue,
                            time_value, jt_shp_tat_text(queue_state.tat)));
-      if (node_state.tat_through(cycle - 8) > jt_shp_bucket::clocks(time_value))
+      if (!node_state.due_through(cycle - 8, time_value))
         env.fail($sformatf("%s: queue %0d selected at t=%0d, node %0d TAT %s is not due", what,
                            queue, time_value, node, jt_shp_tat_text(node_state.tat_through(
                            cycle - 8))));
-      if (port_bucket.tat_through(cycle - 8) > jt_shp_bucket::clocks(time_value))
+      if (!port_bucket.due_through(cycle - 8, time_value))
         env.fail($sformatf("%s: queue %0d selected at t=%0d, port TAT %s is not due", what, queue,
                            time_value, jt_shp_tat_text(port_bucket.tat_through(cycle - 8))));
 
@@ -515,7 +520,7 @@ virtual class jt_shp_directed_base extends jt_shp_test_base;
     jt_shp_tat_t seen;
     bit [4:0] flags;
     read_tat(target, index, seen, flags);
-    if (seen != bucket_of(target, index).tat)
+    if (seen !== bucket_of(target, index).tat)
       env.fail($sformatf("%s: %s %0d TAT read %s, own bucket %s", what, jt_shp_target_name(
                          target), index, jt_shp_tat_text(seen), jt_shp_tat_text(bucket_of(
                          target, index).tat)));

@@ -152,8 +152,7 @@ class jt_shp_h2_walk_test extends jt_shp_trial_test;
   // One dequeue puts the entity 600 clocks in debt, a command lands near its wake, and a second
   // packet waits for it.
   task commit_sweep(int target, int index, int queue, longint lateness_limit);
-    jt_shp_profile_s profile = bucket_of(target, index).mant == 0 ? shaped(1.0, 0) : shaped(
-        1.0, 0);
+    jt_shp_profile_s profile = shaped(1.0, 0);
     longint lag;
     longint nearest = 1 << 30;
     longint farthest = -(1 << 30);

@@ -221,7 +221,7 @@ class jt_shp_slowest_test extends jt_shp_trial_test;
       env.wait_cycles(int'(span / 2 + $urandom_range(0, span)));
       replay_plain(0, WAIT_NONE, "slowest");
       read_tat(JT_SHP_TARGET_QUEUE, queue, seen, flags);
-      if (seen != queue_bucket[queue].tat)
+      if (seen !== queue_bucket[queue].tat)
         env.fail($sformatf("TAT read %s, own bucket %s", jt_shp_tat_text(seen), jt_shp_tat_text(
                            queue_bucket[queue].tat)));
       if (flags[JT_SHP_FLAG_OK] || !flags[JT_SHP_FLAG_CALENDAR] || !flags[JT_SHP_FLAG_HEAD])

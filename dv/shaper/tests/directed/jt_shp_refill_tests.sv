@@ -71,7 +71,7 @@ class jt_shp_refill_parked_test extends jt_shp_trial_test;
       wait_slot(read_slot);
       check(read_slot >= 0 && time_of(read_slot) < wake_time, $sformatf(
             "%s: flags read at the slot of t=%0d, not before the wake", what, time_of(read_slot)));
-      if (seen != queue_bucket[queue].tat)
+      if (seen !== queue_bucket[queue].tat)
         env.fail($sformatf("%s: TAT read %s, own bucket %s", what, jt_shp_tat_text(seen),
                            jt_shp_tat_text(queue_bucket[queue].tat)));
       if (flags[JT_SHP_FLAG_OK] || !flags[JT_SHP_FLAG_CALENDAR] || !flags[JT_SHP_FLAG_HEAD])
