@@ -58,6 +58,8 @@ module jt_shp_cal_checker
   // verilator lint_off SYNCASYNCNET
 
   localparam longint unsigned BOUND = lateness_bound(64'(ENTITIES));
+  // A refill can leave the entry up to a turn ahead of the newest wake.
+  localparam longint TURN_BOUND = (longint'(CAL_SLOTS) << SLOT_SHIFT) + longint'(BOUND);
   localparam int SCAN = (ENTITIES < 16) ? ENTITIES : 16;
   // Write-back inserts that turn a re-insert away each need an entity with no
   // entry, and the walkers release nothing new meanwhile, so a waiting
@@ -88,6 +90,7 @@ module jt_shp_cal_checker
   int      taken_round   [WALKERS];
   int      taken_count   [WALKERS];
   longint  newest_wake   [ENTITIES];
+  longint  newest_due    [ENTITIES];  // newest wake, or the write-back time when it was due
   longint  peak_wake     [ENTITIES];
   // The worst lateness starts at zero once and is kept across resets.
   // verilator lint_off PROCASSINIT
@@ -95,6 +98,13 @@ module jt_shp_cal_checker
   // verilator lint_on PROCASSINIT
   int      scan_position;
   bit      shadow_error;
+  bit      move_error;      // an event found its entry elsewhere
+  bit      visit_error;     // a visit found no entry at the front of the walker's list
+  bit      unvisited_error; // a slot was passed with entries still on a taken list
+  bit      flag_error;      // a flag disagrees with the place of its entry
+  bit      decide_error;    // a release or drop after its latest wake plus L max
+  bit      overdue_error;   // a flagged entity past its latest wake plus L max
+  bit      turn_error;      // a flagged entity past its newest wake plus a turn and L max
 
   function automatic string place_name(place_e place);
     case (place)
@@ -110,6 +120,7 @@ module jt_shp_cal_checker
   function automatic void move(int entity, place_e from, place_e to, string event_name);
     if (entry_place[entity] != from) begin
       shadow_error = 1'b1;
+      move_error = 1'b1;
       $error("%m: t=%0d %s of entity %0d found it in %s, expected %s", csr_time, event_name,
              entity, place_name(entry_place[entity]), place_name(from));
     end
@@ -121,6 +132,7 @@ module jt_shp_cal_checker
       for (int entity = 0; entity < ENTITIES; entity++) begin
         entry_place[entity] = PLACE_NONE;
         newest_wake[entity] = 0;
+        newest_due[entity] = 0;
         peak_wake[entity] = 0;
       end
       for (int ring = 0; ring < CAL_SLOTS; ring++) begin
@@ -136,10 +148,24 @@ module jt_shp_cal_checker
       taken_ring = -1;
       scan_position = 0;
       shadow_error = 1'b0;
+      move_error = 1'b0;
+      visit_error = 1'b0;
+      unvisited_error = 1'b0;
+      flag_error = 1'b0;
+      decide_error = 1'b0;
+      overdue_error = 1'b0;
+      turn_error = 1'b0;
     end else begin
       automatic bit [ENTITIES-1:0] released = '0;
       automatic longint now = longint'(csr_time);
       shadow_error = 1'b0;
+      move_error = 1'b0;
+      visit_error = 1'b0;
+      unvisited_error = 1'b0;
+      flag_error = 1'b0;
+      decide_error = 1'b0;
+      overdue_error = 1'b0;
+      turn_error = 1'b0;
 
       // Releases against the newest wake
       for (int walker = 0; walker < WALKERS; walker++) begin
@@ -161,10 +187,16 @@ module jt_shp_cal_checker
       end
 
       // Decisions
+      // A drop is held to the same bound as a release, against the latest wake before this cycle.
       for (int walker = 0; walker < WALKERS; walker++) begin
         if (walker_decide_valid[walker]) begin
           automatic int entity = int'(walker_decide_entity[walker]);
           if (walker_clear_flag[walker]) begin
+            if (now - peak_wake[entity] > longint'(BOUND)) begin
+              decide_error = 1'b1;
+              $error("%m: t=%0d entity %0d released or dropped %0d clocks after its wake", now,
+                     entity, now - peak_wake[entity]);
+            end
             move(entity, PLACE_HELD, PLACE_NONE, "release or drop");
           end else begin
             move(entity, PLACE_HELD, PLACE_QUEUE, "re-insert");
@@ -180,6 +212,7 @@ module jt_shp_cal_checker
           if (entry_place[entity] != PLACE_LIST || entry_ring[entity] != taken_ring ||
               entry_list[entity] != walker || entry_round[entity] != taken_round[walker]) begin
             shadow_error = 1'b1;
+            visit_error = 1'b1;
             $error("%m: t=%0d walker %0d visited entity %0d, which is not on its list", now, walker,
                    entity);
           end else begin
@@ -194,6 +227,7 @@ module jt_shp_cal_checker
         for (int list = 0; list < WALKERS; list++) begin
           if (taken_count[list] != 0) begin
             shadow_error = 1'b1;
+            unvisited_error = 1'b1;
             $error("%m: t=%0d %0d entities of list %0d of ring slot %0d were never visited", now,
                    taken_count[list], list, taken_ring);
           end
@@ -241,6 +275,7 @@ module jt_shp_cal_checker
       if (upd_cal_wb.valid) begin
         automatic int entity = int'(upd_cal_wb.index);
         newest_wake[entity] = longint'(upd_cal_wb.wake);
+        newest_due[entity] = upd_cal_wb.due ? now : longint'(upd_cal_wb.wake);
         if (writeback_insert) begin
           move(entity, PLACE_NONE, PLACE_PENDING, "write-back insert");
           peak_wake[entity] = longint'(upd_cal_wb.wake);
@@ -264,8 +299,19 @@ module jt_shp_cal_checker
         end
         if (flag_next != (entry_place[entity] != PLACE_NONE)) begin
           shadow_error = 1'b1;
+          flag_error = 1'b1;
           $error("%m: t=%0d entity %0d calendar flag %0b but its place is %s", now, entity,
                  flag_next, place_name(entry_place[entity]));
+        end
+        if (flag_next && now + 1 - peak_wake[entity] > longint'(BOUND)) begin
+          overdue_error = 1'b1;
+          $error("%m: t=%0d entity %0d still has its entry %0d clocks after its wake", now + 1,
+                 entity, now + 1 - peak_wake[entity]);
+        end
+        if (flag_next && now + 1 - newest_due[entity] > TURN_BOUND) begin
+          turn_error = 1'b1;
+          $error("%m: t=%0d entity %0d still has its entry %0d clocks after its newest wake",
+                 now + 1, entity, now + 1 - newest_due[entity]);
         end
       end
     end
@@ -274,6 +320,30 @@ module jt_shp_cal_checker
   a_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) !shadow_error)
   else $error("%m: calendar shadow mismatch");
+
+  // PLACES AND LATENESS
+  // The same properties are proved on a small calendar by the calendar proofs. Each is flagged by
+  // the shadow at one edge and asserted at the next.
+  a_entry_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) !move_error);
+
+  a_visit_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) !visit_error);
+
+  a_list_visited :
+  assert property (@(posedge clk) disable iff (!rst_n) !unvisited_error);
+
+  a_flag_place :
+  assert property (@(posedge clk) disable iff (!rst_n) !flag_error);
+
+  a_decide_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !decide_error);
+
+  a_entry_overdue :
+  assert property (@(posedge clk) disable iff (!rst_n) !overdue_error);
+
+  a_entry_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) !turn_error);
 
   // PORT RULES
   a_writeback_index :
