@@ -86,14 +86,17 @@ above apply in every top-level test.
        ``a_duplicate``, ``a_out_of_range``, ``a_set_queue``,
        ``a_set_on_clear_flag``, ``a_length_write_with_set``,
        ``a_length_write``. sel: ``a_head``, ``a_head_set_on_clear_flag``,
-       ``a_head_clear_on_set_flag``. mem: ``a_length_in_range``
+       ``a_head_clear_on_set_flag``. mem: ``a_length_in_range``. top:
+       ``a_dequeue_outstanding``, ``a_heads_taken``. Proof ``sel_heads``
    * - At most one dequeue a clock, selectable two cycles after the head,
        dequeue five cycles after the selection, in flight until the
        write-back, outputs zero when idle (Selection and dequeue timing)
      - every test, ``reselect_10k`` (every reselection exactly eight cycles
        after the last), ``throughput``, ``all_queues``
      - sel: ``a_select_at_most_one``, ``a_select_selectable``, ``a_op``,
-       ``a_service``, ``a_finish_in_service``. upd: ``a_dequeue_port``,
+       ``a_service``, ``a_finish_in_service``. top:
+       ``a_select_not_in_flight``, ``a_select_head``. Proof
+       ``sel_ownership``. upd: ``a_dequeue_port``,
        ``a_dequeue_length``, ``a_dequeue_idle_zero``,
        ``a_queue_writeback``, ``a_queue_writeback_fields``,
        ``a_node_writeback``, ``a_node_writeback_fields``. mem:
@@ -126,7 +129,13 @@ above apply in every top-level test.
        16,383-byte head), ``commit_states``, ``jt_shp_upd``
      - upd: ``a_cost``, ``a_limit``, ``a_clamp_cost``, ``a_debit``,
        ``a_debit_never_decreases``, ``a_refill``, ``a_keep``,
-       ``a_port_base``, ``a_port_tat_changes_on_update``
+       ``a_port_base``, ``a_port_tat_changes_on_update``, and against a
+       record of every op applied one at a time
+       ``a_queue_base_sequential``, ``a_node_base_sequential``,
+       ``a_queue_writeback_sequential``, ``a_node_writeback_sequential``,
+       ``a_queue_result_sequential``, ``a_node_result_sequential``,
+       ``a_port_result_sequential``, ``a_port_sequential``. Proof
+       ``upd_forward``
    * - Unshaped buckets, and debt kept through a commit to M = 0 (Buckets)
      - ``unshaped_levels`` (queue, node and port), ``round_robin``,
        ``all_queues``, ``jt_shp_upd``
@@ -150,7 +159,11 @@ above apply in every top-level test.
      - cal: ``a_release_due``, ``a_release_bound``, ``a_shadow``,
        ``a_release_entry``, ``a_release_entry_1``, ``a_release_distinct``,
        ``a_writeback_index``, ``a_take_when_idle``, ``a_take_not_written``,
-       ``a_insert_one_source``. upd: ``a_queue_wake``, ``a_node_wake``
+       ``a_insert_one_source``, ``a_entry_moves``, ``a_visit_listed``,
+       ``a_list_visited``, ``a_flag_place``, ``a_decide_bound``,
+       ``a_entry_overdue``. upd: ``a_queue_wake``, ``a_node_wake``. Proofs
+       ``cal_lists``, ``cal_lag``, ``cal_wait``, ``cal_peak``,
+       ``cal_place``, ``cal_lateness``
    * - Far entries, re-inserts and the re-insert wait (Calendar)
      - ``far_entries``, ``slowest_interval``, ``h3_calendar_load``,
        ``calendar_stress``, ``jt_shp_cal`` (starve and flood phases)
@@ -167,11 +180,12 @@ above apply in every top-level test.
        L max (Calendar)
      - ``wake_moved``, ``refill_parked``, ``commit_states``
      - cal: ``a_release_bound``, measured from the latest wake the entity
-       had while on the calendar
+       had while on the calendar, and ``a_entry_turn``, measured from the
+       newest wake. Proof ``cal_refill``
    * - A selectable queue chosen within its bound (Calendar)
      - every test (the scan above), ``h4_disable``, ``h1_commit_dequeue``,
        ``h2_walk_race``, ``h3_calendar_load``, ``node_burst``
-     - none
+     - sel: ``a_selection_bound``. Proof ``sel_round_robin``
    * - Register map, reset values and access rules (Host access, Access
        rules)
      - ``registers``, ``smoke``, and the reads and writes of every test
@@ -667,9 +681,17 @@ Not yet covered
 
 - Line and branch coverage of the shaper is not measured. ``make coverage``
   runs the policer's test list only.
-- There are no formal proofs of the shaper. The lateness bound, the
-  selection bound, the forwarding and the flag invariant are checked in
-  simulation only.
+- The proofs run at small sizes (32 queues in 2 nodes, and a calendar of 4
+  entities and 16 slots). The lateness bound is proved at E = 4 only, and at
+  the larger builds it rests on the argument of the microarchitecture notes
+  and on the calendar checker. The forwarding proof cuts the cost operands to
+  a few live bits, and the full-width arithmetic is checked by the update
+  testbench, the checker's 128-bit computations and the accuracy tests.
+- The scoreboard alone would pass a selector that ignored the in-flight flag
+  in ``random`` and ``h4_disable``, because the ok flag that the selection
+  clears usually hides it. Only ``h1_commit_dequeue`` sees it at the ports.
+  The top checker's ``a_select_not_in_flight``, which runs in every test, and
+  the proof ``sel_ownership`` catch it.
 - The saturation of ``DUPLICATE_COUNT`` and ``RANGE_COUNT`` at 2^32 - 1 and
   the carry into ``TIME_HI`` are reached only through a backdoor that writes
   the registers (``count_saturation``, ``time_carry``), because 2^32 heads or
