@@ -110,17 +110,24 @@ pnr-gates:
 	done; \
 	exit $$status
 
-# SHAPER LAYOUT AT 512 QUEUES
+# SHAPER LAYOUT
+# The layout runs at 1,024 queues by default, SHP_PNR_SIZE=512 selects the
+# smaller build.
+SHP_PNR_SIZE ?= 1k
+ifeq ($(filter 1k 512,$(SHP_PNR_SIZE)),)
+$(error SHP_PNR_SIZE must be 1k or 512)
+endif
+SHP_PNR_BUILD_NAME = shp_$(SHP_PNR_SIZE)
 SHP_PNR_BUILD = $(abspath $(BUILD_DIR))/pnr-shp
 SHP_PNR_FLOW_WORK = $(SHP_PNR_BUILD)/flow
-SHP_PNR_RESULTS = $(SHP_PNR_FLOW_WORK)/results/asap7/jt_shp_top_512/base
-SHP_PNR_REPORTS = $(SHP_PNR_FLOW_WORK)/reports/asap7/jt_shp_top_512/base
-SHP_PNR_NETLIST = $(abspath $(BUILD_DIR))/synth/shp_512/jt_shp_top.v
+SHP_PNR_RESULTS = $(SHP_PNR_FLOW_WORK)/results/asap7/jt_shp_top_$(SHP_PNR_SIZE)/base
+SHP_PNR_REPORTS = $(SHP_PNR_FLOW_WORK)/reports/asap7/jt_shp_top_$(SHP_PNR_SIZE)/base
+SHP_PNR_NETLIST = $(abspath $(BUILD_DIR))/synth/$(SHP_PNR_BUILD_NAME)/jt_shp_top.v
 SHP_PNR_SDC = syn/jt_shp_top.sdc
-SHP_PNR_PARAMS = $(PARAMS_shp_512)
+SHP_PNR_PARAMS = $(PARAMS_$(SHP_PNR_BUILD_NAME))
 
 SHP_PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/pnr/shaper.mk WORK_HOME=$(SHP_PNR_FLOW_WORK) \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/shaper.mk SHP_PNR_SIZE=$(SHP_PNR_SIZE) WORK_HOME=$(SHP_PNR_FLOW_WORK) \
   OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_THREADS) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl \
   SYNTH_NETLIST_FILES=$(SHP_PNR_NETLIST) SDC_FILE=$(CURDIR)/$(SHP_PNR_SDC) \
   -o $(SHP_PNR_RESULTS)/1_2_yosys.v -o $(SHP_PNR_RESULTS)/1_2_yosys.sdc
@@ -130,7 +137,7 @@ SHP_PNR_GATES = $(SHP_PNR_BUILD)/gates
 
 .PHONY: pnr-shp pnr-shp-layout pnr-shp-equiv pnr-shp-gates
 
-pnr-shp: synth-shp-512
+pnr-shp: synth-shp-$(SHP_PNR_SIZE)
 	@status=0; \
 	for step in pnr-shp-layout pnr-shp-equiv pnr-shp-gates; do \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$step || status=1; \
@@ -139,7 +146,7 @@ pnr-shp: synth-shp-512
 
 pnr-shp-layout:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
-	@test -f $(SHP_PNR_NETLIST) || { echo "$(SHP_PNR_NETLIST) is missing, run make synth-shp-512"; exit 1; }
+	@test -f $(SHP_PNR_NETLIST) || { echo "$(SHP_PNR_NETLIST) is missing, run make synth-shp-$(SHP_PNR_SIZE)"; exit 1; }
 	rm -rf $(SHP_PNR_FLOW_WORK) $(SHP_PNR_BUILD)/layout.txt
 	mkdir -p $(SHP_PNR_RESULTS)
 	cp -p $(SHP_PNR_NETLIST) $(SHP_PNR_RESULTS)/1_2_yosys.v
@@ -195,7 +202,7 @@ pnr-shp-gates:
 	  (cd $(SHP_PNR_GATES)/$$netlist && exec poppy sim -DJT_NETLIST $(CURDIR)/rtl/shaper/jt_shp_pkg.sv \
 	    $(CURDIR)/dv/gates/jt_shp_top_netlist_shell.sv jt_shp_top_netlist.v $(MACRO_MODELS:%=$(CURDIR)/%) \
 	    $(ASAP7_CELL_MODELS) -F $(CURDIR)/$(SHP_TB_LIST) --top tb_shp $(addprefix -G,$(SHP_PNR_PARAMS)) \
-	    -nospecify --seed 1 +TEST=smoke) >$$log 2>&1 || result=1; \
+	    $(addprefix -DJT_NETLIST_,$(SHP_PNR_PARAMS)) -nospecify --seed 1 +TEST=smoke) >$$log 2>&1 || result=1; \
 	  grep -q '^\(ERROR\|FATAL\):' $$log && result=1; \
 	  grep -q '^smoke: PASSED' $$log || result=1; \
 	  grep -q '^netlist shell: control outputs known' $$log || result=1; \
