@@ -1,4 +1,4 @@
-// Parameter shell that puts the 512-queue shaper netlist in place of jt_shp_top in the testbench.
+// Parameter shell that puts the shaper's layout netlist in place of jt_shp_top in the testbench.
 module jt_shp_top
   import jt_shp_pkg::*;
 #(
@@ -43,8 +43,9 @@ module jt_shp_top
     output logic [             1:0] s_axi_rresp
 );
 
-  localparam int NETLIST_NUM_QUEUES = 512;
-  localparam int NETLIST_CAL_SLOTS = 512;
+  // The gate-level recipe defines the netlist's build size.
+  localparam int NETLIST_NUM_QUEUES = `JT_NETLIST_NUM_QUEUES;
+  localparam int NETLIST_CAL_SLOTS = `JT_NETLIST_CAL_SLOTS;
 
   initial begin
     if (NUM_QUEUES != NETLIST_NUM_QUEUES || CAL_SLOTS != NETLIST_CAL_SLOTS)

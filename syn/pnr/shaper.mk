@@ -1,13 +1,16 @@
+# The layout recipe passes the build size, 1k or 512.
+SHP_PNR_SIZE ?= 1k
+
 export DESIGN_NAME = jt_shp_top
-export DESIGN_NICKNAME = jt_shp_top_512
+export DESIGN_NICKNAME = jt_shp_top_$(SHP_PNR_SIZE)
 export PLATFORM = asap7
 
 PROJECT_DIR := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 PNR_DIR := $(PROJECT_DIR)/syn/pnr
 
 # NETLIST AND CONSTRAINTS
-# The 512-queue netlist comes from the project's own synthesis step.
-export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/shp_512/jt_shp_top.v
+# The netlist comes from the project's own synthesis step.
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/shp_$(SHP_PNR_SIZE)/jt_shp_top.v
 export SDC_FILE = $(PROJECT_DIR)/syn/jt_shp_top.sdc
 
 # MACROS
