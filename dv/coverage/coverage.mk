@@ -1,8 +1,21 @@
 COVERAGE_MIN := 90
 
-.PHONY: coverage
+.PHONY: coverage coverage-policer coverage-shaper
 
+# Both blocks are measured even when the first fails, and the target fails if either does.
 coverage:
+	status=0; \
+	$(MAKE) --no-print-directory coverage-policer || status=1; \
+	$(MAKE) --no-print-directory coverage-shaper || status=1; \
+	exit $$status
+
+coverage-policer:
 	PARAMS_small="$(addprefix -G,$(PARAMS_small))" PARAMS_1k="$(addprefix -G,$(PARAMS_1k))" \
 	  TB_LIST=$(TB_LIST) COVERAGE_MIN=$(COVERAGE_MIN) \
-	  sh dv/coverage/run.sh $(TEST_LIST) $(BUILD_DIR)/coverage $(JOBS)
+	  sh dv/coverage/run.sh policer $(TEST_LIST) $(BUILD_DIR)/coverage/policer $(JOBS)
+
+coverage-shaper:
+	PARAMS_shp_small="$(addprefix -G,$(PARAMS_shp_small))" \
+	  PARAMS_shp_1k="$(addprefix -G,$(PARAMS_shp_1k))" SHP_TB_LIST=$(SHP_TB_LIST) \
+	  COVERAGE_MIN=$(COVERAGE_MIN) \
+	  sh dv/coverage/run.sh shaper $(SHP_TEST_LIST) $(BUILD_DIR)/coverage/shaper $(JOBS)

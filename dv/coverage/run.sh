@@ -2,7 +2,6 @@
 set -eu
 
 timeout_seconds=${COVERAGE_TIMEOUT:-900}
-waivers=dv/coverage/jt_coverage.vlt
 
 # ONE RUN
 # Arguments: the output folder, then one list entry (name, build, seed and plusargs).
@@ -13,6 +12,7 @@ if [ "${1:-}" = --one ]; then
   mkdir -p "$folder"
   case $build in
     unit/*) binary=$output/build/unit-${build#unit/}/Vtb_${build#unit/} ;;
+    shp_*) binary=$output/build/$build/Vtb_shp && set -- "+TEST=$name" "$@" ;;
     *) binary=$output/build/$build/Vtb && set -- "+TEST=$name" "$@" ;;
   esac
   start=$(date +%s)
@@ -34,60 +34,15 @@ if [ "${1:-}" = --one ]; then
   elif [ ! -s "$folder/coverage.dat" ]; then
     note="no coverage data"
   fi
-  printf '%s %-24s %-10s %4s %5ss  %s\n' "$([ -z "$note" ] && echo PASS || echo FAIL)" "$name" \
+  printf '%s %-24s %-16s %6s %5ss  %s\n' "$([ -z "$note" ] && echo PASS || echo FAIL)" "$name" \
     "$build" "$seed" "$(($(date +%s) - start))" "$note"
   exit 0
 fi
 
-[ $# -eq 3 ] || { echo "usage: $0 LIST OUTPUT_FOLDER JOBS" >&2; exit 2; }
-list=$1
-jobs=$3
-for tool in verilator verilator_coverage; do
-  command -v $tool >/dev/null || { echo "$tool not found"; exit 1; }
-done
-rm -rf "$2"
-mkdir -p "$2/build" "$2/runs"
-output=$(cd "$2" && pwd)
-start=$(date +%s)
-
-# EXCLUSION REASONS
-awk '/^[ \t]*coverage_off/ && previous !~ /^[ \t]*\/\/.*[A-Za-z]/ { bad = 1
-    print FILENAME ":" NR ": exclusion without a reason on the line above" }
-  { previous = $0 }
-  END { exit bad }' "$waivers"
-
-# RUN SELECTION
-# The full build is left out for its run time. Known failures are left out because a failing run
-# proves nothing about the lines it reached.
-awk -v skipped="$output/skipped.txt" -v selected="$output/jobs.txt" '
-  {
-    entry = $0
-    known = ""
-    if (index(entry, "#")) {
-      known = substr(entry, index(entry, "#") + 1)
-      entry = substr(entry, 1, index(entry, "#") - 1)
-      if (!sub(/^[ \t]*known-fail:[ \t]*/, "", known)) known = ""
-    }
-    count = split(entry, field, " ")
-    what = field[1] " " field[2] " " field[3]
-    if (count == 0) next
-    if (count < 3) { print FILENAME ":" NR ": expected name build seed [plusargs]"; bad = 1 }
-    else if (field[2] !~ /^(small|1k|unit\/[A-Za-z0-9_]+)$/)
-      print "skipped " what ": not run on the " field[2] " build" > skipped
-    else if (known != "") print "skipped " what ": known failure, " known > skipped
-    else {
-      for (i = 4; i <= count; i++) what = what " " field[i]
-      print what > selected
-    }
-  }
-  END { exit bad }' "$list"
-touch "$output/skipped.txt" "$output/jobs.txt"
-cat "$output/skipped.txt"
-[ -s "$output/jobs.txt" ] || { echo "no run selected from $list"; exit 1; }
-
-# BUILDS
-builds=
-for build in $(cut -d' ' -f2 "$output/jobs.txt" | sort -u); do
+# ONE BUILD
+# Arguments: the output folder, the exclusion file, the compile jobs and the build name.
+if [ "${1:-}" = --build ]; then
+  output=$2 waivers=$3 jobs=$4 build=$5
   folder=$output/build/$(echo "$build" | tr / -)
   case $build in
     small | 1k)
@@ -96,6 +51,12 @@ for build in $(cut -d' ' -f2 "$output/jobs.txt" | sort -u); do
       # shellcheck disable=SC2086
       set -- --top-module tb $params -F rtl/jt_sim.f -F "$TB_LIST" dv/tb/jt_regs_dpi.c \
         -CFLAGS "-I$(pwd)/sw" dv/coverage/jt_cover_points.sv
+      ;;
+    shp_small | shp_1k)
+      params=$PARAMS_shp_small
+      [ "$build" = shp_small ] || params=$PARAMS_shp_1k
+      # shellcheck disable=SC2086
+      set -- --top-module tb_shp $params -F rtl/shaper/jt_shp_sim.f -F "$SHP_TB_LIST"
       ;;
     # Unit file lists are rewritten relative to the repository, so that an RTL file has one
     # name in every build and its points merge with those of the top level.
@@ -106,22 +67,128 @@ for build in $(cut -d' ' -f2 "$output/jobs.txt" | sort -u); do
           *) realpath -m --relative-to=. "dv/$build/$entry" ;;
         esac
       done >"$folder.f"
-      set -- --top-module "tb_${build#unit/}" -f "$folder.f"
+      # An initial block of the calendar bench becomes one function of about 50,000 lines,
+      # which the compiler had not finished after 15 minutes at -Os, so unit builds are not
+      # optimized.
+      set -- --top-module "tb_${build#unit/}" -f "$folder.f" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
       ;;
   esac
-  verilator --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
-    --x-initial unique -Wno-fatal -j "$jobs" -Mdir "$folder" "$waivers" "$@" >"$folder.log" 2>&1 &
-  builds="$builds $!:$build"
+  if ! verilator --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
+    --x-initial unique -Wno-fatal -j "$jobs" -Mdir "$folder" "$waivers" "$@" >"$folder.log" 2>&1; then
+    echo "BUILD $build failed, see $folder.log"
+    grep -m 5 '%Error' "$folder.log" || true
+    exit 1
+  fi
+  exit 0
+fi
+
+[ $# -eq 4 ] || { echo "usage: $0 policer|shaper LIST OUTPUT_FOLDER JOBS" >&2; exit 2; }
+block=$1
+list=$2
+jobs=$4
+case $block in
+  policer)
+    builds_run='small|1k'
+    rtl_pattern='rtl/jt_[A-Za-z0-9_]+[.]sv'
+    rtl_files=$(echo rtl/jt_*.sv)
+    waivers=dv/coverage/jt_coverage.vlt
+    skips=/dev/null
+    cover_files=dv/coverage/jt_cover_points.sv
+    groups=packet_cg
+    ;;
+  shaper)
+    builds_run='shp_small|shp_1k'
+    rtl_pattern='rtl/shaper/jt_shp_[A-Za-z0-9_]+[.]sv'
+    rtl_files=$(echo rtl/shaper/jt_shp_*.sv)
+    waivers=dv/coverage/jt_coverage.vlt
+    skips=dv/coverage/jt_shp_skip.list
+    cover_files=$(echo rtl/shaper/bind/*.sv)
+    groups='held_cg commit_cg pause_cg backlog_cg'
+    ;;
+  *) echo "unknown block $block" >&2; exit 2 ;;
+esac
+for tool in verilator verilator_coverage; do
+  command -v $tool >/dev/null || { echo "$tool not found"; exit 1; }
 done
-build_failed=0
-for entry in $builds; do
-  log=$output/build/$(echo "${entry#*:}" | tr / -).log
-  wait "${entry%%:*}" && continue
-  echo "BUILD ${entry#*:} failed, see $log"
-  grep -m 5 '%Error' "$log" || true
-  build_failed=1
-done
-[ "$build_failed" -eq 0 ]
+rm -rf "$3"
+mkdir -p "$3/build" "$3/runs"
+output=$(cd "$3" && pwd)
+start=$(date +%s)
+
+# EXCLUSION REASONS
+awk '/^[ \t]*coverage_off/ && previous !~ /^[ \t]*\/\/.*[A-Za-z]/ { bad = 1
+    print FILENAME ":" NR ": exclusion without a reason on the line above" }
+  { previous = $0 }
+  END { exit bad }' "$waivers"
+
+# RUN SELECTION
+# An entry is skipped when a line of the skip list matches its name, build and seed, with that
+# line's reason. A * in a name or build matches any text, and a seed may be a range (1-15).
+# Known failures are left out because a failing run proves nothing about the lines it reached.
+awk -v skipped="$output/skipped.txt" -v selected="$output/jobs.txt" -v builds="^($builds_run|unit/[A-Za-z0-9_]+)\$" '
+  function matches(pattern, value) {
+    gsub(/\*/, ".*", pattern)
+    return value ~ ("^" pattern "$")
+  }
+  function in_range(pattern, value) {
+    if (pattern == "*") return 1
+    if (pattern !~ /^[0-9]+-[0-9]+$/) return pattern == value
+    split(pattern, limit, "-")
+    return value + 0 >= limit[1] + 0 && value + 0 <= limit[2] + 0
+  }
+  FILENAME == ARGV[1] {
+    sub(/#.*/, "")
+    if (NF == 0) next
+    if (NF < 4) { print FILENAME ":" FNR ": expected name build seed reason"; bad = 1; next }
+    rules++
+    rule_name[rules] = $1; rule_build[rules] = $2; rule_seed[rules] = $3
+    reason = $0
+    sub(/^[ \t]*[^ \t]+[ \t]+[^ \t]+[ \t]+[^ \t]+[ \t]+/, "", reason)
+    rule_reason[rules] = reason
+    next
+  }
+  {
+    entry = $0
+    known = ""
+    if (index(entry, "#")) {
+      known = substr(entry, index(entry, "#") + 1)
+      entry = substr(entry, 1, index(entry, "#") - 1)
+      if (!sub(/^[ \t]*known-fail:[ \t]*/, "", known)) known = ""
+    }
+    count = split(entry, field, " ")
+    if (count == 0) next
+    what = field[1] " " field[2] " " field[3]
+    if (count < 3) { print FILENAME ":" FNR ": expected name build seed [plusargs]"; bad = 1; next }
+    reason = ""
+    for (i = 1; i <= rules && reason == ""; i++)
+      if (matches(rule_name[i], field[1]) && matches(rule_build[i], field[2]) &&
+          in_range(rule_seed[i], field[3])) reason = rule_reason[i]
+    if (reason == "" && field[2] !~ builds) reason = "not run on the " field[2] " build"
+    if (reason == "" && known != "") reason = "known failure, " known
+    if (reason != "") { print "skipped " what ": " reason > skipped; next }
+    for (i = 4; i <= count; i++) what = what " " field[i]
+    print what > selected
+  }
+  END { exit bad }' "$skips" "$list"
+touch "$output/skipped.txt" "$output/jobs.txt"
+
+# The 1k builds and the unit benches hold the longest runs, so they start first.
+long='^[^ ]* \(1k\|shp_1k\|unit/[^ ]*\) '
+{ grep "$long" "$output/jobs.txt" || true; grep -v "$long" "$output/jobs.txt" || true; } >"$output/order.txt"
+mv "$output/order.txt" "$output/jobs.txt"
+cat "$output/skipped.txt"
+[ -s "$output/jobs.txt" ] || { echo "no run selected from $list"; exit 1; }
+
+# BUILDS
+# At most JOBS compiler processes run at once, shared out over the builds.
+build_list=$(cut -d' ' -f2 "$output/jobs.txt" | sort -u)
+build_count=$(echo "$build_list" | wc -l)
+parallel=$((build_count < jobs ? build_count : jobs))
+per_build=$((jobs / build_count > 1 ? jobs / build_count : 1))
+build_status=0
+echo "$build_list" | xargs -L 1 -P "$parallel" sh "$0" --build "$output" "$waivers" "$per_build" ||
+  build_status=1
+[ "$build_status" -eq 0 ]
 echo "builds took $(($(date +%s) - start))s"
 
 # RUNS
@@ -144,19 +211,23 @@ echo "$passed passed, $((total - passed)) failed"
 # else, case item and ?: in the raw data, because the lcov records list plain statement blocks as
 # branches too. A point seen in several builds is counted once, by file, line, column and arm,
 # and a cover point once by name. A record of any other form fails the target.
-cover_points=dv/coverage/jt_cover_points.sv
+# shellcheck disable=SC2086
+properties=$(awk '
+  /cover property/ { print (label != "" ? label : "unnamed " FILENAME ":" FNR); label = ""; next }
+  { label = "" }
+  /^[ \t]*[A-Za-z_][A-Za-z0-9_]*[ \t]*:[ \t]*$/ { label = $1; sub(/:$/, "", label) }
+' $cover_files)
 report_status=0
-awk -v minimum="${COVERAGE_MIN:?}" -v output="$output" -v rtl_files="$(echo rtl/jt_*.sv)" \
-  -v declared="$(grep -c 'cover property' $cover_points)" \
-  -v properties="$(sed -n 's/^[[:space:]]*\(cover_[A-Za-z0-9_]*\)[[:space:]]*:.*$/\1/p' $cover_points)" '
+awk -v minimum="${COVERAGE_MIN:?}" -v output="$output" -v rtl_files="$rtl_files" \
+  -v rtl_pattern="^$rtl_pattern\$" -v properties="$properties" -v groups="$groups" '
   function unparsed() { print "unparsed line " FNR " of " FILENAME ": " $0; bad = 1 }
   function rtl_name(path) {
     sub(/^(.*\/)?rtl\//, "rtl/", path)
-    return path ~ /^rtl\/jt_[A-Za-z0-9_]+\.sv$/ ? path : ""
+    return path ~ rtl_pattern ? path : ""
   }
   function percent(hit, all) { return all ? sprintf("%6.1f%%", 100 * hit / all) : "      -" }
   function row(label, lines_hit, lines, branches_hit, branches) {
-    printf "%-22s %7d / %5d %s %7d / %5d %s\n", label, lines_hit, lines,
+    printf "%-30s %7d / %5d %s %7d / %5d %s\n", label, lines_hit, lines,
       percent(lines_hit, lines), branches_hit, branches, percent(branches_hit, branches)
   }
 
@@ -195,7 +266,7 @@ awk -v minimum="${COVERAGE_MIN:?}" -v output="$output" -v rtl_files="$(echo rtl/
     if (point !~ /^[A-Za-z0-9_]+\.[^.]/) { unparsed(); next }
     group = point
     sub(/\.[^.]*$/, "", group)
-    if (!(group in bins)) order[++groups] = group
+    if (!(group in bins)) order[++all_groups] = group
     if (!(point in point_hit)) { point_hit[point] = 0; points[++all] = point; bins[group]++ }
     if (count + 0 > 0 && !point_hit[point]) { point_hit[point] = 1; hit[group]++ }
     next
@@ -204,7 +275,7 @@ awk -v minimum="${COVERAGE_MIN:?}" -v output="$output" -v rtl_files="$(echo rtl/
 
   END {
     # LINES AND BRANCHES
-    printf "%-22s %15s %8s %15s %8s\n", "file", "lines", "", "branches", ""
+    printf "%-30s %15s %8s %15s %8s\n", "file", "lines", "", "branches", ""
     files = split(rtl_files, name, " ")
     for (i = 1; i <= files; i++) {
       file = name[i]
@@ -214,6 +285,8 @@ awk -v minimum="${COVERAGE_MIN:?}" -v output="$output" -v rtl_files="$(echo rtl/
     }
     row("total", all_lines_hit, all_lines, all_branches_hit, all_branches)
     uncovered = "sort -t: -k1,1 -k2n >" output "/uncovered.txt"
+    printf "" >(output "/uncovered.txt")
+    close(output "/uncovered.txt")
     for (key in line_hit) if (!line_hit[key]) {
       split(key, part, SUBSEP)
       print part[1] ":" part[2] " line" | uncovered
@@ -233,19 +306,20 @@ awk -v minimum="${COVERAGE_MIN:?}" -v output="$output" -v rtl_files="$(echo rtl/
     # COVER POINTS
     cover = output "/cover_points.txt"
     printf "" > cover
-    for (i = 1; i <= groups; i++) {
+    for (i = 1; i <= all_groups; i++)
       printf "%-40s %5d / %5d bins hit\n", order[i], hit[order[i]], bins[order[i]] > cover
-      covergroup += (order[i] ~ /^packet_cg\./)
-    }
     for (i = 1; i <= all; i++) if (!point_hit[points[i]]) { print "not hit: " points[i] > cover; bad = 1 }
-    if (!covergroup) { print "no packet_cg bins in the data" > cover; bad = 1 }
-    if (split(properties, name, "\n") != declared || !declared) {
-      print "cannot read the cover property names of jt_cover_points.sv" > cover
-      bad = 1
+    required = split(groups, name, " ")
+    for (i = 1; i <= required; i++) {
+      found = 0
+      for (j = 1; j <= all_groups; j++) if (index(order[j], name[i] ".") == 1) found = 1
+      if (!found) { print "no " name[i] " bins in the data" > cover; bad = 1 }
     }
-    for (i = 1; i <= declared; i++) if (!(("cover." name[i]) in point_hit)) {
-      print "not in the data: cover." name[i] > cover
-      bad = 1
+    declared = split(properties, name, "\n")
+    if (!declared) { print "no cover property declared" > cover; bad = 1 }
+    for (i = 1; i <= declared; i++) {
+      if (name[i] ~ /^unnamed /) { print "cover property without a label: " substr(name[i], 9) > cover; bad = 1 }
+      else if (!(("cover." name[i]) in point_hit)) { print "not in the data: cover." name[i] > cover; bad = 1 }
     }
     exit bad
   }

@@ -16,11 +16,17 @@ class jt_shp_coverage;
   localparam int STATE_SERVICE = 2;
   localparam int STATE_DEBT = 3;
 
+  // COMMAND CODES
+  localparam int CODE_QUEUE = JT_SHP_TARGET_QUEUE * 16;
+  localparam int CODE_NODE = JT_SHP_TARGET_NODE * 16;
+  localparam int CODE_PORT = JT_SHP_TARGET_PORT * 16;
+  localparam int CODE_COMMIT = JT_SHP_OP_COMMIT * 4;
+  localparam int CODE_REFILL = JT_SHP_OP_COMMIT_REFILL * 4;
+  localparam int CODE_READ = JT_SHP_OP_READ * 4;
+
   int held;
   int wait_bin;
-  int target;
-  int opcode;
-  int state;
+  int command;
   int pause_bin;
   bit pause_last_dequeue;
   bit pause_host;
@@ -36,11 +42,45 @@ class jt_shp_coverage;
     held_wait: cross held_cp, wait_cp;
   endgroup
 
+  // Target, opcode and state as one value, with bins for the 33 combinations that can occur. The
+  // port has no head state, and Verilator ignores ignore_bins on a cross, so a cross would keep
+  // the three port head bins.
   covergroup commit_cg;
-    target_cp: coverpoint target {bins queue = {0}; bins node = {1}; bins port = {2};}
-    opcode_cp: coverpoint opcode {bins commit = {1}; bins refill = {2}; bins read = {3};}
-    state_cp: coverpoint state {bins idle = {0}; bins head = {1}; bins service = {2}; bins debt = {3};}
-    target_opcode_state: cross target_cp, opcode_cp, state_cp;
+    command_cp: coverpoint command {
+      bins queue_commit_idle = {CODE_QUEUE + CODE_COMMIT + STATE_IDLE};
+      bins queue_commit_head = {CODE_QUEUE + CODE_COMMIT + STATE_HEAD};
+      bins queue_commit_service = {CODE_QUEUE + CODE_COMMIT + STATE_SERVICE};
+      bins queue_commit_debt = {CODE_QUEUE + CODE_COMMIT + STATE_DEBT};
+      bins queue_refill_idle = {CODE_QUEUE + CODE_REFILL + STATE_IDLE};
+      bins queue_refill_head = {CODE_QUEUE + CODE_REFILL + STATE_HEAD};
+      bins queue_refill_service = {CODE_QUEUE + CODE_REFILL + STATE_SERVICE};
+      bins queue_refill_debt = {CODE_QUEUE + CODE_REFILL + STATE_DEBT};
+      bins queue_read_idle = {CODE_QUEUE + CODE_READ + STATE_IDLE};
+      bins queue_read_head = {CODE_QUEUE + CODE_READ + STATE_HEAD};
+      bins queue_read_service = {CODE_QUEUE + CODE_READ + STATE_SERVICE};
+      bins queue_read_debt = {CODE_QUEUE + CODE_READ + STATE_DEBT};
+      bins node_commit_idle = {CODE_NODE + CODE_COMMIT + STATE_IDLE};
+      bins node_commit_head = {CODE_NODE + CODE_COMMIT + STATE_HEAD};
+      bins node_commit_service = {CODE_NODE + CODE_COMMIT + STATE_SERVICE};
+      bins node_commit_debt = {CODE_NODE + CODE_COMMIT + STATE_DEBT};
+      bins node_refill_idle = {CODE_NODE + CODE_REFILL + STATE_IDLE};
+      bins node_refill_head = {CODE_NODE + CODE_REFILL + STATE_HEAD};
+      bins node_refill_service = {CODE_NODE + CODE_REFILL + STATE_SERVICE};
+      bins node_refill_debt = {CODE_NODE + CODE_REFILL + STATE_DEBT};
+      bins node_read_idle = {CODE_NODE + CODE_READ + STATE_IDLE};
+      bins node_read_head = {CODE_NODE + CODE_READ + STATE_HEAD};
+      bins node_read_service = {CODE_NODE + CODE_READ + STATE_SERVICE};
+      bins node_read_debt = {CODE_NODE + CODE_READ + STATE_DEBT};
+      bins port_commit_idle = {CODE_PORT + CODE_COMMIT + STATE_IDLE};
+      bins port_commit_service = {CODE_PORT + CODE_COMMIT + STATE_SERVICE};
+      bins port_commit_debt = {CODE_PORT + CODE_COMMIT + STATE_DEBT};
+      bins port_refill_idle = {CODE_PORT + CODE_REFILL + STATE_IDLE};
+      bins port_refill_service = {CODE_PORT + CODE_REFILL + STATE_SERVICE};
+      bins port_refill_debt = {CODE_PORT + CODE_REFILL + STATE_DEBT};
+      bins port_read_idle = {CODE_PORT + CODE_READ + STATE_IDLE};
+      bins port_read_service = {CODE_PORT + CODE_READ + STATE_SERVICE};
+      bins port_read_debt = {CODE_PORT + CODE_READ + STATE_DEBT};
+    }
   endgroup
 
   covergroup pause_cg;
@@ -74,9 +114,7 @@ class jt_shp_coverage;
   endfunction
 
   function void sample_command(int target, int opcode, int state);
-    this.target = target;
-    this.opcode = opcode;
-    this.state = state;
+    command = target * 16 + opcode * 4 + state;
     commit_cg.sample();
     commit_hits[target][opcode-1][state]++;
   endfunction
@@ -89,20 +127,25 @@ class jt_shp_coverage;
     pause_hits[pause_bin][last_dequeue]++;
   endfunction
 
+  static function bit reachable(int target, int state);
+    return target != JT_SHP_TARGET_PORT || state != STATE_HEAD;
+  endfunction
+
   function void report();
     int unsigned held_seen = 0;
     int unsigned commit_seen = 0;
     int unsigned pause_seen = 0;
     foreach (held_hits[h, w]) if (held_hits[h][w] != 0) held_seen++;
-    foreach (commit_hits[t, o, s]) if (commit_hits[t][o][s] != 0) commit_seen++;
+    foreach (commit_hits[t, o, s])
+    if (commit_hits[t][o][s] != 0 && reachable(t, s)) commit_seen++;
     foreach (pause_hits[l, d]) if (pause_hits[l][d] != 0) pause_seen++;
-    $display("coverage: held x wait %0d of 42, command x state %0d of 36, pause x last %0d of 8",
+    $display("coverage: held x wait %0d of 42, command x state %0d of 33, pause x last %0d of 8",
              held_seen, commit_seen, pause_seen);
     if (!$test$plusargs("COVERAGE_DETAIL")) return;
     foreach (held_hits[h, w])
     if (held_hits[h][w] == 0) $display("coverage: not hit held %0d wait bin %0d", h, w);
     foreach (commit_hits[t, o, s])
-    if (commit_hits[t][o][s] == 0)
+    if (commit_hits[t][o][s] == 0 && reachable(t, s))
       $display("coverage: not hit target %0d opcode %0d state %0d", t, o + 1, s);
     foreach (pause_hits[l, d])
     if (pause_hits[l][d] == 0) $display("coverage: not hit pause bin %0d last %0d", l, d);
