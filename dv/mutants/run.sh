@@ -123,6 +123,7 @@ rows=$(wc -l <"$work/jobs")
 # RESULTS
 killed=0
 survived=0
+proved=0
 waived=0
 unchecked=0
 while IFS=$separator read -r id where kind test entry waiver; do
@@ -147,13 +148,21 @@ while IFS=$separator read -r id where kind test entry waiver; do
       killed=$((killed + 1))
       ;;
     PASS)
-      if [ -n "$waiver" ]; then
-        echo "WAIVED   $id $where  survived $test: $waiver"
-        waived=$((waived + 1))
-      else
-        echo "SURVIVED $id $where  $test passed"
-        survived=$((survived + 1))
-      fi
+      # A row proved equivalent by make mutants-equiv is not a waiver.
+      case $waiver in
+        "equivalent: proved by "*)
+          echo "PROVED   $id $where  survived $test, $waiver"
+          proved=$((proved + 1))
+          ;;
+        ?*)
+          echo "WAIVED   $id $where  survived $test: $waiver"
+          waived=$((waived + 1))
+          ;;
+        *)
+          echo "SURVIVED $id $where  $test passed"
+          survived=$((survived + 1))
+          ;;
+      esac
       ;;
     BUILD)
       echo "NOT RUN  $id $where  does not build"
@@ -166,5 +175,5 @@ while IFS=$separator read -r id where kind test entry waiver; do
   esac
 done <"$work/plan"
 
-echo "$killed killed, $survived survived, $waived waived, $unchecked not run"
-[ "$survived" -eq 0 ] && [ "$unchecked" -eq 0 ] && [ $((killed + waived)) -gt 0 ]
+echo "$killed killed, $survived survived, $proved proved equivalent, $waived waived, $unchecked not run"
+[ "$survived" -eq 0 ] && [ "$unchecked" -eq 0 ] && [ "$waived" -le 2 ] && [ $((killed + proved + waived)) -gt 0 ]
