@@ -426,6 +426,19 @@ tests hold the cases of the design review's findings H1 to H5.
        32 clocks, which leaves the old entry about one span ahead of the
        wake. Figures: the delay of each second dequeue after its
        wake, at most 32 S + L max (139,584 clocks at 4,096 queues)
+   * - ``held_levels``
+     - 64, 1,024
+     - 24 trials each for a queue and for a node that is enabled by a
+       commit while a head is offered around its slot, with the slot at
+       four phases of the scan. At least one dequeue must be held by the
+       disable and come within 8 cycles of its head, and one within 32. On
+       1,024 queues a parked queue is refilled, briefly put in debt and
+       offered a head after its wake, which must then wait over 2,048 cycles
+       for the old entry with nothing held in the reference model. Then 16
+       parked queues are refilled with a tolerance of 632 clocks, so that
+       each first dequeue leaves its queue due from the cycle after the
+       write-back. At least one next head must be held only by that dequeue
+       and wait over 2,048 cycles
    * - ``unshaped_levels``
      - 64
      - debt kept through a commit to M = 0 without refill at the queue, the
@@ -576,7 +589,10 @@ Cover points
 
 The top-level testbench samples three covergroups and keeps its own tally of
 each, which it prints at the end of a run (with ``+COVERAGE_DETAIL`` it also
-lists the bins not hit). No bin is required yet.
+lists the bins not hit). ``make coverage`` merges the bins of every shaper run
+under Verilator and requires each of them and each cover property of the
+checkers to be hit, apart from the known misses listed with their reasons in
+``dv/coverage/jt_shp_misses.list``.
 
 .. list-table::
    :header-rows: 1
@@ -588,14 +604,16 @@ lists the bins not hit). No bin is required yet.
    * - ``held_cg``
      - at each dequeue
      - what last held the queue back (nothing, its own bucket, its node, the
-       port, a pause, a disable, its dequeue in flight) crossed with six bins
-       of the head's wait, from two cycles or less to more than 2,048, 42
-       bins
+       port, a pause, a disable, its dequeue in flight) with six bins of the
+       head's wait, from two cycles or less to more than 2,048, 37 bins. A
+       head that waited two cycles was selected in the first cycle it could
+       be, so only "nothing" is counted with that wait
    * - ``commit_cg``
      - at each host op
      - target, opcode (commit, commit with refill, read) and the target's
-       state (idle, head waiting, in service, in debt), 36 bins. The port
-       has no head state, so its three head bins cannot be hit
+       state (idle, head waiting, in service, in debt), as one value with a
+       bin for each of the 33 combinations that can occur. The port has no
+       head state
    * - ``pause_cg``
      - when a pause falls
      - four length bins (1, 2 to 7, 8 to 63, 64 or more cycles) crossed with
@@ -613,7 +631,8 @@ host grants.
 The checkers carry cover properties: ``c_forced_grant``,
 ``c_grant_in_pause`` and ``c_selection_after_grant`` in the selector's, and
 ``c_duplicate``, ``c_out_of_range`` and ``c_back_to_back_set`` in the head
-intake's. The simulator does not report their hits.
+intake's. The simulator does not report their hits, and ``make coverage``
+does.
 
 The unit testbenches require their own cases, as above: every walk phase for
 both kinds of write-back and a re-insert turned away in ``jt_shp_cal``, and
@@ -653,7 +672,7 @@ names the cheapest test that fails with the fault and passes without it.
      - ``host_wait``
    * - M47, M62
      - host wait count step
-     - waived as equivalent
+     - proved equivalent (``make mutants-equiv``)
    * - M59
      - chosen queue offset of the selector
      - ``init_heads``
@@ -670,17 +689,21 @@ names the cheapest test that fails with the fault and passes without it.
      - ``init_heads``
    * - M54
      - update decode loop bound
-     - waived as equivalent
+     - proved equivalent (``make mutants-equiv``)
 
-Of the 31 rows, 28 are killed and three are waived. A kill shows only that
+Of the 31 rows, 28 are killed and three are proved equivalent, and none is
+waived. A kill shows only that
 the named test catches the fault. Several rows are seen first by the
 checkers.
 
 Not yet covered
 ---------------
 
-- Line and branch coverage of the shaper is not measured. ``make coverage``
-  runs the policer's test list only.
+- ``make coverage`` leaves out the 4,096-queue build, the backdoor tests
+  (Verilator cannot force their registers), 45 of the 48 accuracy runs of the
+  64-queue build and those of the 1,024-queue build, for run time. The else
+  arm of the selector's host wait count (a command waiting during init, which
+  the registers refuse) is never taken and is counted as uncovered.
 - The proofs run at small sizes (32 queues in 2 nodes, and a calendar of 4
   entities and 16 slots). The lateness bound is proved at E = 4 only, and at
   the larger builds it rests on the argument of the microarchitecture notes
@@ -716,12 +739,10 @@ Not yet covered
   L max - tau, on its own.
 - ``h3_calendar_load`` over full load checks the wait once due but not the
   fast queues' rates.
-- Covergroup bins and cover properties have no goal. The tallies are printed
-  per run and not merged, so the bins hit by the whole list are not known.
-  In the latest ``make test`` no run put a walker 64 or more slots behind.
+- No coverage run puts a walker 64 or more slots behind (the ``deep`` bin of
+  ``backlog_cg``). It is a known miss of ``make coverage``.
 - The directed, stress and accuracy tests do not start from X.
-- Three mutant rows are waived, one more than the two the requirements
-  allow.
 - ``jt_shp_hin``, ``jt_shp_sel``, ``jt_shp_mem`` and ``jt_shp_csr`` have no
   testbench of their own and are tested at the top level only.
-- The shaper has no gate-level test.
+- The gate-level test runs ``smoke`` alone, on the 1,024-queue layout build
+  (``make pnr-shp``).
