@@ -185,7 +185,7 @@ it. Test names are those of ``dv/shaper/tests.list``.
        entry's one place.
      - ``h2_walk_race``, the calendar unit testbench (second write-back at
        offsets -4 to +10 around the walk, with and without a commit), the
-       checkers in every test
+       checkers in every test, the proof ``cal_lists`` (``make formal``)
    * - H3
      - Far entries counted from the time base re-entered a late walker's
        backlog, and one walk per clock had no margin over one insert per clock.
@@ -196,7 +196,9 @@ it. Test names are those of ``dv/shaper/tests.list``.
        walks two lists per slot at one entity per clock each, and the
        specification states the lateness bound 64 + 2E + E/16 clocks.
      - ``h3_calendar_load`` (small and 1,024-queue builds, measured lateness
-       against the bound), the calendar checker's release bound in every test
+       against the bound), the calendar checker's release bound in every test,
+       the proofs ``cal_lag``, ``cal_wait`` and ``cal_lateness`` at four
+       entities (``make formal``)
    * - H4
      - With enables only in the profile memory, a commit that disables node n
        clears ok late, and write-backs of n's queues selected in between set
@@ -224,7 +226,40 @@ it. Test names are those of ``dv/shaper/tests.list``.
        write-back insert takes the port, so releases stop and the port comes
        free. The calendar checker bounds the wait of every re-insert.
      - ``far_entries`` (small and 1,024-queue builds), ``calendar_stress``,
-       the calendar unit testbench's flood phase
+       the calendar unit testbench's flood phase, the proof ``cal_wait``
+   * - P1
+     - Found while closing the block. A refill that moves a TAT earlier leaves
+       the entity's one calendar entry where it was, up to one span ahead. A
+       queue parked beyond the wheel at 8 kb/s and refilled with a faster
+       profile is dequeued at once, goes into debt, and then waits for the
+       old entry, far past its new wake.
+     - medium
+     - None in the RTL, because a second entry or list surgery would cost a
+       free list or a search. The specification bounds such a wake at one
+       calendar span plus L max (32 S + L max, 139,584 clocks at 4,096
+       queues).
+     - ``refill_parked`` on all three builds (130,960 clocks at 4,096 queues
+       with the old entry one span ahead), the calendar checker's
+       ``a_entry_turn``, the proof ``cal_refill``
+   * - P2
+     - Found while closing the block. Three mutant rows of the shaper (M47,
+       M54, M62) survived and were waived as equivalent by argument, one more
+       than the two waivers the requirements allow.
+     - low
+     - Each row is proved equivalent by a miter in SymbiYosys (M47 with the
+       host registers and the init pass, M62 with a helper invariant on the
+       two counts) or by eqy (M54), so none is waived.
+     - ``make mutants-equiv``
+   * - P3
+     - Found while closing the block. The layout was planned at a reduced size
+       under 40,000 cells, but no build of the shaper comes under it. Below
+       1,024 queues the node and calendar memories fall under the macro
+       threshold and become flops with wide read muxes (71,200 cells at 64
+       queues, 108,053 at 512).
+     - low
+     - The whole block is laid out at the plan's 1,024 queues (141,220 cells
+       in synthesis), which also times the paths between the units.
+     - ``make pnr-shp``
 
 Cases the reviewer worked through and found sound: the time form of the bucket
 against the token bucket it stands for, the widths from 8 kb/s to 200 Gb/s,
