@@ -95,6 +95,7 @@ case $block in
     skips=/dev/null
     cover_files=dv/coverage/jt_cover_points.sv
     groups=packet_cg
+    misses=/dev/null
     ;;
   shaper)
     builds_run='shp_small|shp_1k'
@@ -104,6 +105,7 @@ case $block in
     skips=dv/coverage/jt_shp_skip.list
     cover_files=$(echo rtl/shaper/bind/*.sv)
     groups='held_cg commit_cg pause_cg backlog_cg'
+    misses=dv/coverage/jt_shp_misses.list
     ;;
   *) echo "unknown block $block" >&2; exit 2 ;;
 esac
@@ -219,8 +221,22 @@ properties=$(awk '
 ' $cover_files)
 report_status=0
 awk -v minimum="${COVERAGE_MIN:?}" -v output="$output" -v rtl_files="$rtl_files" \
-  -v rtl_pattern="^$rtl_pattern\$" -v properties="$properties" -v groups="$groups" '
+  -v rtl_pattern="^$rtl_pattern\$" -v properties="$properties" -v groups="$groups" -v misses="$misses" '
   function unparsed() { print "unparsed line " FNR " of " FILENAME ": " $0; bad = 1 }
+
+  # Known misses: a point that no run reaches, with its reason. It is reported, and fails nothing.
+  BEGIN {
+    while ((getline entry < misses) > 0) {
+      if (entry ~ /^[ \t]*(#|$)/) continue
+      point = entry
+      sub(/[ \t].*$/, "", point)
+      reason = entry
+      sub(/^[^ \t]+[ \t]*/, "", reason)
+      if (reason == "") { print misses ": known miss without a reason: " point; bad = 1 }
+      known_miss[point] = reason
+    }
+    close(misses)
+  }
   function rtl_name(path) {
     sub(/^(.*\/)?rtl\//, "rtl/", path)
     return path ~ rtl_pattern ? path : ""
@@ -308,7 +324,17 @@ awk -v minimum="${COVERAGE_MIN:?}" -v output="$output" -v rtl_files="$rtl_files"
     printf "" > cover
     for (i = 1; i <= all_groups; i++)
       printf "%-40s %5d / %5d bins hit\n", order[i], hit[order[i]], bins[order[i]] > cover
-    for (i = 1; i <= all; i++) if (!point_hit[points[i]]) { print "not hit: " points[i] > cover; bad = 1 }
+    for (i = 1; i <= all; i++) {
+      if (point_hit[points[i]] && points[i] in known_miss)
+        print "hit, but listed as a known miss: " points[i] > cover
+      else if (!point_hit[points[i]] && points[i] in known_miss)
+        print "not hit, known miss: " points[i] ": " known_miss[points[i]] > cover
+      else if (!point_hit[points[i]]) { print "not hit: " points[i] > cover; bad = 1 }
+    }
+    for (point in known_miss) if (!(point in point_hit)) {
+      print "known miss not in the data: " point > cover
+      bad = 1
+    }
     required = split(groups, name, " ")
     for (i = 1; i <= required; i++) {
       found = 0

@@ -26,6 +26,7 @@ class jt_shp_coverage;
 
   int held;
   int wait_bin;
+  int held_wait;
   int command;
   int pause_bin;
   bit pause_last_dequeue;
@@ -36,10 +37,21 @@ class jt_shp_coverage;
   int unsigned commit_hits[3][3][4];
   int unsigned pause_hits[4][2];
 
+  // Level and wait as one value. A head that waited two cycles was selected in the first cycle it
+  // could be, so only the level none is counted with that wait. A level recorded for such a head
+  // comes from the scoreboard's conservative bookkeeping, not from a real hold.
   covergroup held_cg;
     held_cp: coverpoint held {bins level[] = {[HELD_NONE : HELD_SERVICE]};}
     wait_cp: coverpoint wait_bin {bins length[] = {[0 : 5]};}
-    held_wait: cross held_cp, wait_cp;
+    held_wait_cp: coverpoint held_wait {
+      bins none[] = {[HELD_NONE * 8 : HELD_NONE * 8 + 5]};
+      bins queue[] = {[HELD_QUEUE * 8 + 1 : HELD_QUEUE * 8 + 5]};
+      bins node[] = {[HELD_NODE * 8 + 1 : HELD_NODE * 8 + 5]};
+      bins port[] = {[HELD_PORT * 8 + 1 : HELD_PORT * 8 + 5]};
+      bins pause[] = {[HELD_PAUSE * 8 + 1 : HELD_PAUSE * 8 + 5]};
+      bins disabled[] = {[HELD_DISABLED * 8 + 1 : HELD_DISABLED * 8 + 5]};
+      bins service[] = {[HELD_SERVICE * 8 + 1 : HELD_SERVICE * 8 + 5]};
+    }
   endgroup
 
   // Target, opcode and state as one value, with bins for the 33 combinations that can occur. The
@@ -109,6 +121,7 @@ class jt_shp_coverage;
   function void sample_dequeue(int held, longint unsigned wait_cycles);
     this.held = held;
     wait_bin = bin_of_wait(wait_cycles);
+    held_wait = held * 8 + wait_bin;
     held_cg.sample();
     held_hits[held][wait_bin]++;
   endfunction
@@ -131,19 +144,23 @@ class jt_shp_coverage;
     return target != JT_SHP_TARGET_PORT || state != STATE_HEAD;
   endfunction
 
+  static function bit counted(int held, int wait_bin);
+    return held == HELD_NONE || wait_bin != 0;
+  endfunction
+
   function void report();
     int unsigned held_seen = 0;
     int unsigned commit_seen = 0;
     int unsigned pause_seen = 0;
-    foreach (held_hits[h, w]) if (held_hits[h][w] != 0) held_seen++;
+    foreach (held_hits[h, w]) if (held_hits[h][w] != 0 && counted(h, w)) held_seen++;
     foreach (commit_hits[t, o, s])
     if (commit_hits[t][o][s] != 0 && reachable(t, s)) commit_seen++;
     foreach (pause_hits[l, d]) if (pause_hits[l][d] != 0) pause_seen++;
-    $display("coverage: held x wait %0d of 42, command x state %0d of 33, pause x last %0d of 8",
+    $display("coverage: held x wait %0d of 36, command x state %0d of 33, pause x last %0d of 8",
              held_seen, commit_seen, pause_seen);
     if (!$test$plusargs("COVERAGE_DETAIL")) return;
     foreach (held_hits[h, w])
-    if (held_hits[h][w] == 0) $display("coverage: not hit held %0d wait bin %0d", h, w);
+    if (held_hits[h][w] == 0 && counted(h, w)) $display("coverage: not hit held %0d wait bin %0d", h, w);
     foreach (commit_hits[t, o, s])
     if (commit_hits[t][o][s] == 0 && reachable(t, s))
       $display("coverage: not hit target %0d opcode %0d state %0d", t, o + 1, s);
