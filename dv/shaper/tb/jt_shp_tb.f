@@ -15,6 +15,7 @@ jt_shp_tests.sv
 ../tests/directed/jt_shp_limit_tests.sv
 ../tests/directed/jt_shp_measure_tests.sv
 ../tests/directed/jt_shp_refill_tests.sv
+../tests/directed/jt_shp_held_tests.sv
 ../tests/stress/jt_shp_stress_tests.sv
 ../tests/checks/jt_shp_check_tests.sv
 jt_shp_test_list.sv

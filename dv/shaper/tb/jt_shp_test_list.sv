@@ -7,5 +7,6 @@ function automatic jt_shp_test_base jt_shp_test_create_any(string name, jt_shp_e
   if (test == null) test = jt_shp_stress_test_create(name, env);
   if (test == null) test = jt_shp_check_test_create(name, env);
   if (test == null) test = jt_shp_refill_test_create(name, env);
+  if (test == null) test = jt_shp_held_test_create(name, env);
   return test;
 endfunction
