@@ -13,7 +13,7 @@ apart from the model, and replay every logged selection through them.
 
 Checker modules are bound to every unit in all top-level runs, and the two
 unit testbenches bind their own unit's checker. ``make test`` runs the
-shaper's test list (164 runs) with assertions on, together with the
+shaper's test list (166 runs) with assertions on, together with the
 policer's. A top-level run starts from a random two-state state of
 ``jt_shp_top``, and a run marked ``+FOUR_STATE`` starts from X instead.
 

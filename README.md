@@ -195,9 +195,9 @@ node's bucket and the port's bucket are out of debt, tells the queue manager
 to dequeue it, and debits the length from all three. A bucket left in debt
 goes on a calendar that makes it eligible again when the debt is paid.
 
-The shaper is feature complete and tested. It is not yet closed: it has no
-line and branch coverage figure, no proofs and no layout, and the items in
-its known issues below are open.
+The shaper is at release 1.0. It has every feature of its interface
+specification, passes layout sign-off at 1,024 queues, and has no known data
+corruption or hang. What is left is in the known issues below.
 
 ```
  qm_shp_head_*                                                 shp_qm_deq_*
@@ -235,16 +235,19 @@ Every figure below names the make target that measured it.
 
 #### Tests
 
-`make test` runs 151 shaper runs on fixed seeds: unit testbenches of the
+`make test` runs 166 shaper runs on fixed seeds: unit testbenches of the
 calendar and the update pipeline, random and directed top-level tests on the
-64-queue and 1,024-queue builds, and `smoke` and `all_queues` on the 4,096-queue
-build. Fourteen of them start the design from X instead of a random state.
-The scoreboard checks every dequeue against an outstanding head, the queue's
-exact due time and the node's and the port's due times with the debits of the
-last seven cycles set aside. Every host command's results are compared with
-the reference model at the command's slot, and every TAT, profile and flag is
-read back at the end of a test. Bound checkers assert the calendar lateness,
-the flag invariant and every calendar entry's place in every run.
+64-queue and 1,024-queue builds, and `smoke`, `all_queues` and
+`refill_parked` on the 4,096-queue build. Fourteen of them start the design
+from X instead of a random state. The scoreboard checks every dequeue against
+an outstanding head, the queue's exact due time and the node's and the port's
+due times with the debits of the last seven cycles set aside. Every host
+command's results are compared with the reference model at the command's
+slot, and every TAT, profile and flag is read back at the end of a test. Bound
+checkers assert the calendar lateness, the flag invariant, every calendar
+entry's place, the forwarded TATs against the ops applied one at a time and
+the selection bound in every run. An unknown value fails every compare of the
+testbenches.
 
 | Target | Result (`make test`) | Required |
 | --- | --- | --- |
@@ -254,16 +257,18 @@ the flag invariant and every calendar entry's place in every run.
 | Every queue backlogged, 1,024 and 4,096 queues | 0 idle cycles, shares within one dequeue (`all_queues`) | one dequeue per clock |
 | Worst wait after a queue is due under the mix of slow parked queues and fast queues | 17 clocks on 64 queues, 256 on 1,024 (`h3_calendar_load`) | 261 and 3,202 (L max plus the selection bound) |
 | Worst calendar lateness in any run | 1,043 clocks (`far_entries`, 1,024 queues) | L max = 2,176 |
-| Credit lost per wake with a tolerance below L max | 0 clocks (`small_tolerance`) | at most L max - tau |
+| Credit lost per wake with a tolerance of zero | 34 clocks on 64 queues, 36 on 1,024 (`small_tolerance`) | 262 and 3,203 (L max - tau plus the selection bound) |
+| Delay of a wake after a refill while parked, 4,096 queues | 130,960 clocks with the old entry one span ahead (`refill_parked`) | 32 S + L max = 139,584 |
 
 The accuracy runs (`make test`, tests `accuracy_queue`, `accuracy_node` and
 `accuracy_port`) saturate one queue, one node of 16 queues or the port with
-random 64 to 9,216-byte frames for 2,000,000 cycles at 16 rates, on the
-64-queue build. At every rate and level the passed bytes stay below
-B + R x t plus one frame (plus D + 1 frames for a node or the port) and above
-R x t less one frame (the test leaves out the lateness credit the
-specification allows), and the TAT advance equals the
-exact sum of the debits. The queue runs:
+random 64 to 9,216-byte frames for 2,000,000 cycles, at 16 rates on the
+64-queue build and at the slowest, a middle and the fastest rate on the
+1,024-queue build, whose calendar turns every 32,768 clocks. At every rate and
+level the passed bytes stay below B + R x t plus one frame (plus D + 1 frames
+for a node or the port) and above R x t less one frame (the test leaves out
+the lateness credit the specification allows), and the TAT advance equals the
+exact sum of the debits. The queue runs on the 64-queue build:
 
 | Rate (b/s at 333 MHz) | M, E | tau (clocks) | Passed bytes | R x t (bytes) | Below upper bound by | Above lower bound by | TAT advance - debits |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -284,16 +289,40 @@ exact sum of the debits. The queue runs:
 | 6.42e10 | 173924, 2 | 764 | 48,252,567 | 48,232,928 | 8,001 | 28,854 | 0 |
 | 2.00e11 | 223473, 0 | 698 | 150,200,236 | 150,154,255 | 15,637 | 55,196 | 0 |
 
-The node runs stay at least 38,323 bytes below their upper bounds and 35,352
-above their lower bounds, and the port runs 36,209 and 31,304. Their TAT
-advances equal the debits exactly at every rate.
+The node runs on the 64-queue build stay at least 38,323 bytes below their
+upper bounds and 35,352 above their lower bounds, and the port runs 36,209 and
+31,304. The runs on the 1,024-queue build, each with a TAT advance equal to
+the debits:
 
-#### Mutants
+| Level | Rate (b/s at 333 MHz) | Passed bytes | R x t (bytes) | Below upper bound by | Above lower bound by |
+| --- | --- | --- | --- | --- | --- |
+| queue | 8.00e3 | 22,082 | 6 | 5,572 | 31,291 |
+| queue | 2.27e7 | 38,448 | 17,020 | 6,220 | 30,643 |
+| queue | 2.00e11 | 150,662,194 | 150,154,706 | 14,339 | 516,704 |
+| node | 8.00e3 | 49,072 | 6 | 43,094 | 58,281 |
+| node | 2.27e7 | 50,776 | 17,020 | 58,404 | 42,971 |
+| node | 2.00e11 | 150,670,261 | 150,155,682 | 71,760 | 523,795 |
+| port | 8.00e3 | 49,072 | 6 | 43,094 | 58,281 |
+| port | 2.27e7 | 51,856 | 17,021 | 57,324 | 44,051 |
+| port | 2.00e11 | 150,695,330 | 150,155,456 | 46,465 | 549,089 |
 
-The shaper's rows of the mutant table (`make mutants`, rows M31 to M62 less
-M48, which does not build at the reference size) give 28 killed, none
-surviving and 3 waived as equivalent. The requirements allow two waivers, so
-the third stands in the known issues.
+#### Coverage, proofs and mutants
+
+| Figure | Result | Required | Measured by |
+| --- | --- | --- | --- |
+| RTL line coverage | 659 of 659 (100%) | 90% | `make coverage` |
+| RTL branch coverage | 319 of 320 (99.7%) | 90% | `make coverage` |
+| Covergroup bins and cover properties | 109 of 110, and the known miss `deep` of `backlog_cg` | every point | `make coverage` |
+| Update forwarding and the node loop equal the ops applied one at a time | proved, k-induction depth 3 | proved | `make formal` |
+| Exclusive ownership and exact eligibility of every selection | proved, k-induction depth 2 | proved | `make formal` |
+| Every head taken is dequeued once, no dequeue without a head | proved, k-induction depth 2 | proved | `make formal` |
+| A selectable queue is chosen within Q + Q / 1,024 + 1 counted cycles | proved at Q = 32, k-induction depth 2 | proved | `make formal` |
+| A flagged entity is on exactly one list, in a walker or in a re-insert queue | proved, k-induction depth 1 | proved | `make formal` |
+| A listed entity is released or dropped within L max of its wake, and within 32 S + L max after a refill | proved at E = 4, k-induction depth 1 | proved | `make formal` |
+| Mutants (rows M31 to M62, M48 left out) | 28 of 31 killed, M47, M54 and M62 proved equivalent, none waived | each killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
+
+The proofs run at 32 queues in 2 nodes and on a calendar of 4 entities and
+16 slots. Their methods, assumptions and limits are in `formal/README.rst`.
 
 #### Synthesis
 
@@ -318,6 +347,46 @@ The three loops of the plan close in one cycle: the selection loop (no
 endpoint of jt_shp_sel below 1,339 ps of slack), the node loop of jt_shp_upd
 (none below 1,445 ps) and the calendar pointer walk (none of either calendar
 below 1,178 ps).
+
+#### Layout at 1,024 queues
+
+`make pnr-shp` synthesizes the 1,024-queue build, places and routes the whole
+block under the OpenROAD flow scripts from `syn/pnr/shaper.mk` and
+`syn/jt_shp_top.sdc`, with the policer's sign-off script, and times the
+layout at the WC and BC corners with separate minimum and maximum delays on
+every port. It then proves the synthesized and routed netlists equal to the
+RTL and runs the gate-level smoke test on both from unknown register and
+memory contents. Every criterion passes.
+
+No reduced build of the shaper comes under the 40,000 cells at which the
+requirements allow a layout at a reduced size or unit by unit: below 1,024
+queues the node and calendar memories fall under the macro threshold and
+become flops with wide read muxes, so the 64-queue build alone has 71,200
+cells and the 512-queue build 108,053. We therefore lay out the whole block at
+the plan's 1,024 queues, which times the paths between the units and the ports
+as they are. The layout step takes under ten minutes with three threads.
+`make pnr-shp SHP_PNR_SIZE=512` runs the same steps at 512 queues, which also
+passes every criterion (setup +1,086.5 / +1,411.6 ps, hold +48.3 / +15.0 ps at
+WC / BC).
+
+| Criterion | Result (`make pnr-shp`) | Target |
+| --- | --- | --- |
+| Nets routed | 174,283 of 174,283 | all |
+| Router DRC violations | 0 | 0 |
+| Setup slack, WC / BC | +920.9 ps / +1,209.5 ps | at least 0 at 3,000 ps |
+| Hold slack, WC / BC | +52.6 ps / +10.8 ps | at least 0 |
+| Paths from an input to an output | 0 | 0 |
+| Slew, capacitance and fan-out violations | 0 | 0 |
+| Synthesized and routed netlists equal to the RTL | both proved | proved |
+| Gate-level smoke test from X, synthesized and routed netlists | both pass, control outputs known after reset | pass |
+
+The worst setup path at WC runs from the `s_axi_arready` register to its
+output, and the worst register-to-register path has +1,210.6 ps. The worst
+hold path at BC ends at a dequeue output. The layout has 153,928 standard
+cells and 148 macros on a 400 um by 400 um die. The node calendars'
+next-pointer and wake memories (the wake memories hold exactly 4,096 bits) and
+the walkers' re-insert queues are flops, and every other memory is on macros.
+
 ## Documents
 
 - The interface specifications (`doc/interface.rst` for the policer,
@@ -339,13 +408,12 @@ below 1,178 ps).
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
-`make test`, `make formal`, `make coverage` and `make mutants`. `.ci/run`
-installs what the flow needs and calls it. Lint, elaboration and tests
-cover both blocks. Proofs and coverage are the policer's, and the mutant
-table holds both blocks' rows. Synthesis (`make synth` and `make synth-1k` for
-the policer, `make synth-shp` and `make synth-shp-1k` for the shaper) and the
-policer's layout (`make pnr`) run outside CI. The tool notes in
-`tools/` say which tool runs each step.
+`make test`, `make formal`, `make coverage` and `make mutants` for both
+blocks. `.ci/run` installs what the flow needs and calls it. Synthesis
+(`make synth` and `make synth-1k` for the policer, `make synth-shp` and
+`make synth-shp-1k` for the shaper), the layouts (`make pnr`, `make pnr-shp`)
+and the equivalence proofs of three mutant rows (`make mutants-equiv`) run
+outside CI. The tool notes in `tools/` say which tool runs each step.
 
 ## Known issues
 
@@ -377,25 +445,41 @@ policer's layout (`make pnr`) run outside CI. The tool notes in
 
 ### Egress shaper
 
-- The shaper is not yet closed. Its line and branch coverage is not measured,
-  it has no proofs, and it has not been laid out. At 1,024 queues it
-  synthesizes to about 136,000 cells, so its layout will have to run at a
-  reduced size or unit by unit.
-- Three of the shaper's mutant rows are waived as equivalent (M47, M54 and
-  M62), one more than the two waivers the requirements allow. Each is shown
-  equivalent in `dv/mutants/README.rst`, and no test can catch them.
-- The calendar's lateness bound, 64 + 2E + E/16 clocks, rests on an argument
-  and on the checker's measurement in every run, not on a proof.
+- The proofs run at small sizes: 32 queues in 2 nodes, and a calendar of 4
+  entities and 16 slots. The lateness bound L max = 64 + 2E + E/16 is proved
+  at E = 4 only. At the larger builds it rests on the argument of the
+  microarchitecture notes and on the calendar checker, which measures it in
+  every run. The forwarding proof cuts the cost operands to a few live bits,
+  so the full-width arithmetic is checked by simulation only. No proof covers
+  a reset after the first cycle.
+- The calendar checker asserts a re-insert wait of at most E + 16 cycles. The
+  proof at E = 4 bounds it at 21 cycles, one more than the checker, so the
+  checker's bound is measured and not proved.
 - A refill that moves a TAT earlier leaves the entity's old calendar entry in
-  place, so a wake after it can be late by one calendar span plus the bound,
-  as the specification states.
+  place, so a wake after it can be late by one calendar span plus L max, as
+  the specification states. At 4,096 queues `refill_parked` measures up to
+  130,960 clocks against 139,584 (`make test`). It does not put the walkers
+  behind when the old entry comes up, so the L max part of the bound is not
+  reached.
+- No coverage run puts a calendar walker 64 or more slots behind, so the
+  `deep` bin of `backlog_cg` is a known miss of `make coverage`, listed with
+  its reason in `dv/coverage/jt_shp_misses.list`. The coverage runs leave out
+  the 4,096-queue build, the backdoor tests and most accuracy runs, for run
+  time or because Verilator cannot force their registers.
+- One branch of jt_shp_sel (the host wait count while a command waits during
+  init, which the registers refuse) is unreachable and counted as uncovered.
+- The hold slack of the layout at the fast corner is +10.8 ps
+  (`make pnr-shp`). The macros have one timing view, used at both corners.
+- Only `smoke` runs on the netlists, and the reference build is synthesized
+  and timed but not laid out.
 - The saturation of the duplicate and range counts at 2^32 - 1 and the
   carry of the time base into `TIME_HI` are reached only through a backdoor
   that writes the registers (`count_saturation`, `time_carry`), because 2^32
   heads or clocks cannot be simulated.
-- The accuracy runs use the 64-queue build only, and the random tests
-  configure at most 256 queues on the larger builds.
-- The reference build runs `smoke` and `all_queues` only.
+- The accuracy runs cover 16 rates on the 64-queue build and three on the
+  1,024-queue build, none on the reference build. The random tests configure
+  at most 256 queues on the larger builds, and the reference build runs
+  `smoke`, `all_queues` and `refill_parked` only.
 - The scoreboard checks the ok and calendar flags of a read in one direction
   only, because the testbench cannot predict when the calendar sets them.
 - The wake-time memories hold whole 64-bit wakes in two copies, 128 of the
