@@ -414,7 +414,7 @@ blocks. `.ci/run` installs what the flow needs and calls it. Synthesis
 `make synth-shp-1k` for the shaper), the layouts (`make pnr`, `make pnr-shp`)
 and the equivalence proofs of three mutant rows (`make mutants-equiv`) run
 outside CI. The tool notes in `tools/` say which tool runs each step.
-`.ci/run` on a fresh clone took 32 minutes on 8 cores, of which the tests took
+`.ci/run` on a fresh clone took 32 minutes on 8 cores, of which the tests took about
 12, the proofs 4 and the coverage runs 18.
 
 ## Known issues
