@@ -23,6 +23,9 @@ EOF2
     shp_small) params=$PARAMS_shp_small ;;
     shp_1k) params=$PARAMS_shp_1k ;;
     shp_full) params=$PARAMS_shp_full ;;
+    acl_small) params=$PARAMS_acl_small ;;
+    acl_reduced) params=$PARAMS_acl_reduced ;;
+    acl_full) params=$PARAMS_acl_full ;;
   esac
   # A run with +FOUR_STATE starts from X instead of a random two-state start.
   start_state=two
@@ -38,6 +41,10 @@ EOF2
     shp_*)
       set -- -F "$root/rtl/shaper/jt_shp_sim.f" -F "$root/$SHP_TB_LIST" --top tb_shp $params
       [ "$start_state" = four ] || set -- "$@" "--two-state=random:$seed" --two-state-module jt_shp_top
+      ;;
+    acl_*)
+      set -- -F "$root/rtl/acl/jt_acl_sim.f" -F "$root/$ACL_TB_LIST" --top tb_acl $params
+      [ "$start_state" = four ] || set -- "$@" "--two-state=random:$seed" --two-state-module jt_acl_top
       ;;
     *)
       set -- -F "$root/rtl/jt_sim.f" -F "$root/$TB_LIST" "$root/dv/tb/jt_regs_dpi.c" \
@@ -119,7 +126,7 @@ awk -v output="$output" '
     name = field[first]
     build = field[first + 1]
     seed = field[first + 2]
-    if (build !~ /^((shp_)?(small|1k|full)|unit\/[A-Za-z0-9_]+)$/ || seed !~ /^[0-9]+$/) {
+    if (build !~ /^((shp_)?(small|1k|full)|acl_(small|reduced|full)|unit\/[A-Za-z0-9_]+)$/ || seed !~ /^[0-9]+$/) {
       print FILENAME ":" NR ": bad build or seed in: " $0 > "/dev/stderr"
       bad = 1
       next
