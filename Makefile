@@ -19,6 +19,14 @@ PARAMS_shp_512 := $(shell sed -n 's/^-G//p' rtl/shaper/jt_shp_512.f)
 PARAMS_shp_small := $(shell sed -n 's/^-G//p' rtl/shaper/jt_shp_small.f)
 SHP_RTL_LIST := rtl/shaper/jt_shp_rtl.f
 SHP_TB_LIST := dv/shaper/tb/jt_shp_tb.f
+
+# ACL BUILDS
+ACL_TEST_LIST := dv/acl/tests.list
+PARAMS_acl_full := $(shell sed -n 's/^-G//p' rtl/acl/jt_acl_full.f)
+PARAMS_acl_reduced := $(shell sed -n 's/^-G//p' rtl/acl/jt_acl_reduced.f)
+PARAMS_acl_small := $(shell sed -n 's/^-G//p' rtl/acl/jt_acl_small.f)
+ACL_RTL_LIST := rtl/acl/jt_acl_rtl.f
+ACL_TB_LIST := dv/acl/tb/jt_acl_tb.f
 MACROS := fakeram7_2048x39 fakeregfile_64x64
 MACRO_MODELS := $(MACROS:%=rtl/models/%.v)
 
@@ -47,7 +55,8 @@ ci:
 	$(MAKE) mutants
 
 # LINT
-lint: lint-full lint-1k lint-small lint-shp-full lint-shp-1k lint-shp-small
+lint: lint-full lint-1k lint-small lint-shp-full lint-shp-1k lint-shp-small lint-acl-full lint-acl-reduced \
+  lint-acl-small
 
 lint-full lint-1k lint-small: lint-%:
 	verilator --lint-only -Wall --top-module jt_top $(addprefix -G,$(PARAMS_$*)) -F $(RTL_LIST) $(MACRO_MODELS)
@@ -59,14 +68,21 @@ lint-shp-full lint-shp-1k lint-shp-small: lint-shp-%:
 	slang --quiet -Werror --top jt_shp_top $(addprefix -G ,$(PARAMS_shp_$*)) -F $(SHP_RTL_LIST) \
 	  $(MACRO_MODELS)
 
+lint-acl-full lint-acl-reduced lint-acl-small: lint-acl-%:
+	verilator --lint-only -Wall --top-module jt_acl_top $(addprefix -G,$(PARAMS_acl_$*)) -F $(ACL_RTL_LIST) \
+	  $(MACRO_MODELS)
+	slang --quiet -Werror --top jt_acl_top $(addprefix -G ,$(PARAMS_acl_$*)) -F $(ACL_RTL_LIST) \
+	  $(MACRO_MODELS)
+
 # ELABORATION
 elab:
 	$(ELAB) --top jt_top $(addprefix -G,$(PARAMS_full)) -F $(RTL_LIST)
 	$(ELAB) --top jt_shp_top $(addprefix -G,$(PARAMS_shp_full)) -F $(SHP_RTL_LIST)
+	$(ELAB) --top jt_acl_top $(addprefix -G,$(PARAMS_acl_full)) -F $(ACL_RTL_LIST)
 
 # TESTS
-# Both blocks' lists run as one, unless TEST_LISTS names others.
-TEST_LISTS ?= $(TEST_LIST) $(SHP_TEST_LIST)
+# Every block's list runs as one, unless TEST_LISTS names others.
+TEST_LISTS ?= $(TEST_LIST) $(SHP_TEST_LIST) $(ACL_TEST_LIST)
 
 test:
 	rm -rf $(BUILD_DIR)/test
@@ -76,6 +92,8 @@ test:
 	  PARAMS_small="$(addprefix -G,$(PARAMS_small))" TB_LIST=$(TB_LIST) \
 	  PARAMS_shp_full="$(addprefix -G,$(PARAMS_shp_full))" PARAMS_shp_1k="$(addprefix -G,$(PARAMS_shp_1k))" \
 	  PARAMS_shp_small="$(addprefix -G,$(PARAMS_shp_small))" SHP_TB_LIST=$(SHP_TB_LIST) \
+	  PARAMS_acl_full="$(addprefix -G,$(PARAMS_acl_full))" PARAMS_acl_reduced="$(addprefix -G,$(PARAMS_acl_reduced))" \
+	  PARAMS_acl_small="$(addprefix -G,$(PARAMS_acl_small))" ACL_TB_LIST=$(ACL_TB_LIST) \
 	  $(TEST_RUNNER) $(BUILD_DIR)/test/all.list $(BUILD_DIR)/test $(JOBS)
 
 # SYNTHESIS
