@@ -44,7 +44,7 @@ include formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
-.PHONY: ci lint elab test synth synth-1k synth-shp synth-shp-1k synth-shp-512
+.PHONY: ci lint elab test synth synth-1k synth-shp synth-shp-1k synth-shp-512 synth-acl synth-acl-reduced
 
 ci:
 	$(MAKE) lint
@@ -102,14 +102,19 @@ synth-1k: SYNTH_BUILD := 1k
 synth-shp: SYNTH_BUILD := shp_full
 synth-shp-1k: SYNTH_BUILD := shp_1k
 synth-shp-512: SYNTH_BUILD := shp_512
+synth-acl: SYNTH_BUILD := acl_full
+synth-acl-reduced: SYNTH_BUILD := acl_reduced
 synth synth-1k: SYNTH_TOP := jt_top
 synth synth-1k: SYNTH_LIST := $(RTL_LIST)
 synth synth-1k: SYNTH_CONSTRAINTS := syn/jt_top.sdc
 synth-shp synth-shp-1k synth-shp-512: SYNTH_TOP := jt_shp_top
 synth-shp synth-shp-1k synth-shp-512: SYNTH_LIST := $(SHP_RTL_LIST)
 synth-shp synth-shp-1k synth-shp-512: SYNTH_CONSTRAINTS := syn/jt_shp_top.sdc
+synth-acl synth-acl-reduced: SYNTH_TOP := jt_acl_top
+synth-acl synth-acl-reduced: SYNTH_LIST := $(ACL_RTL_LIST)
+synth-acl synth-acl-reduced: SYNTH_CONSTRAINTS := syn/jt_acl_top.sdc
 
-synth synth-1k synth-shp synth-shp-1k synth-shp-512:
+synth synth-1k synth-shp synth-shp-1k synth-shp-512 synth-acl synth-acl-reduced:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
 	rm -rf $(BUILD_DIR)/synth/$(SYNTH_BUILD)
 	mkdir -p $(BUILD_DIR)/synth/$(SYNTH_BUILD)
