@@ -7,7 +7,8 @@ table=dv/mutants/mutants.tsv
 case ${BLOCK:-policer} in
   policer) files="rtl/jt_ing.sv rtl/jt_swp.sv rtl/jt_csr.sv rtl/jt_mem.sv rtl/jt_haz.sv rtl/jt_acc.sv rtl/jt_dec.sv rtl/jt_cnt.sv" ;;
   shaper) files=$(ls rtl/shaper/jt_shp_*.sv | grep -v -e _pkg.sv -e _top.sv -e _ram_) ;;
-  *) echo "BLOCK is policer or shaper" >&2; exit 2 ;;
+  acl) files=$(ls rtl/acl/jt_acl_*.sv | grep -v -e _pkg.sv -e _top.sv) ;;
+  *) echo "BLOCK is policer, shaper or acl" >&2; exit 2 ;;
 esac
 
 count=30

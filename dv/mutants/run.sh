@@ -75,6 +75,7 @@ while IFS=$separator read -r id file line old new unit class test waiver; do
     # The blocks share test names, so a row looks only in its own block's list.
     case $file in
       rtl/shaper/*) list=dv/shaper/tests.list ;;
+      rtl/acl/*) list=dv/acl/tests.list ;;
       *) list=dv/tests.list ;;
     esac
     entry=$(awk -v name="$test" '{ sub(/#.*/, "") } $1 == name { print; exit }' "$list")
