@@ -166,7 +166,7 @@ starts the M4 supply straps 24 nm past the end of the M4 pins, and the router
 could not reach those pins without spacing faults. fakeregfile_64x64 leaves
 72 nm there.
 The cost is twice the macro count and a 32:1 first mux level at full size,
-which synthesis still closes with margin (see the README's synthesis results).
+which synthesis still closes with margin (see the results notes, section Policer).
 
 Forwarding
 ----------

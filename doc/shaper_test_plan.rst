@@ -19,8 +19,8 @@ policer's. A top-level run starts from a random two-state state of
 
 Test names below are those of the test list. The builds are named by their
 queue count: 64 (small), 1,024 and 4,096 (reference). A test that prints a
-figure fails when the figure misses its limit, and the README gives the
-measured values under Measured results.
+figure fails when the figure misses its limit. The measured values are in
+the results notes, section Egress shaper.
 
 Checks in every top-level test
 ------------------------------
@@ -463,8 +463,8 @@ tests hold the cases of the design review's findings H1 to H5.
 Measured targets
 ----------------
 
-These tests print the figures of the README's Measured results and fail
-when a figure misses its limit.
+These tests print the figures of the results notes and fail when a figure
+misses its limit.
 
 .. list-table::
    :header-rows: 1

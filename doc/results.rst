@@ -1,0 +1,737 @@
+Jesolo-TCM measured results
+===========================
+
+We measured both blocks at a 333 MHz clock (3,000 ps) in ASAP7, on the builds
+named with each figure, and every figure names the make target that measured
+it. The README holds the targets and a summary of these figures, and the
+known issues.
+
+Policer
+-------
+
+Tests
+~~~~~
+
+``make test`` runs 105 policer unit and top-level tests on fixed seeds, in
+about three minutes on 8 cores. Each top-level test checks every verdict and
+its latency against the reference model and ends by comparing the state and
+counters of every meter with the model, all 32,768 in the full build. The host
+model drives the write address, write data and read channels on their own,
+holds the response channels back at random and offers accesses side by side,
+and every response is checked against the register rules. The ``soak`` runs
+mix every command, limit change, time load and reset with traffic and holds.
+The tests are listed by feature in the Jesolo-TCM test plan, section Features.
+
+Accuracy
+~~~~~~~~
+
+The accuracy runs (``make test``, test ``accuracy``) saturate one meter with
+random 64 to 9,216-byte frames for 2,000,000 cycles at 16 rates, on the small
+build (20-bit time base) and on the 1,024-meter build (32-bit time base). They
+start with an empty bucket, so that no credit is lost to the cap and the
+credited total can be checked exactly. At every rate the credited tokens
+(green bytes times 2^36 plus the committed bucket) equal CIR times the elapsed
+clocks exactly, and the green bytes stay within CBS plus one maximum frame
+plus CIR times the elapsed time.
+
+Small build (``make test``, ``accuracy``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (b/s at 333 MHz)
+     - CIR M, E
+     - Green bytes
+     - Bound (bytes)
+     - Credited = product (2^-36 B)
+   * - 8.00e3
+     - 206365, 0
+     - 0
+     - 16,786,437
+     - 412,760,954,750
+   * - 2.49e4
+     - 160610, 2
+     - 0
+     - 16,786,449
+     - 1,284,970,584,040
+   * - 7.75e4
+     - 249999, 3
+     - 0
+     - 16,786,489
+     - 4,000,261,998,888
+   * - 2.41e5
+     - 194569, 5
+     - 128
+     - 16,786,612
+     - 12,453,293,895,328
+   * - 7.51e5
+     - 151429, 7
+     - 519
+     - 16,786,995
+     - 38,767,762,291,200
+   * - 2.34e6
+     - 235709, 8
+     - 1,705
+     - 16,788,187
+     - 120,690,973,078,528
+   * - 7.28e6
+     - 183447, 10
+     - 5,447
+     - 16,791,898
+     - 375,722,561,516,544
+   * - 2.27e7
+     - 142774, 12
+     - 16,960
+     - 16,803,452
+     - 1,169,719,229,251,584
+   * - 7.06e7
+     - 222236, 13
+     - 52,937
+     - 16,839,419
+     - 3,641,345,834,778,624
+   * - 2.20e8
+     - 172962, 15
+     - 164,934
+     - 16,951,392
+     - 11,336,099,110,060,032
+   * - 6.84e8
+     - 134613, 17
+     - 513,464
+     - 17,299,983
+     - 35,291,077,971,148,800
+   * - 2.13e9
+     - 209533, 18
+     - 1,598,682
+     - 18,385,165
+     - 109,864,206,243,725,312
+   * - 6.63e9
+     - 163075, 20
+     - 4,976,716
+     - 21,763,632
+     - 342,030,681,636,864,000
+   * - 2.06e10
+     - 253836, 21
+     - 15,494,127
+     - 32,280,822
+     - 1,064,766,493,352,263,680
+   * - 6.42e10
+     - 197556, 23
+     - 48,234,977
+     - 65,022,000
+     - 3,314,723,068,688,990,208
+   * - 2.00e11
+     - 153754, 25
+     - 150,160,905
+     - 166,950,560
+     - 10,319,200,395,905,204,224
+
+1,024-meter build (``make test``, ``accuracy``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (b/s at 333 MHz)
+     - CIR M, E
+     - Green bytes
+     - Bound (bytes)
+     - Credited = product (2^-36 B)
+   * - 8.00e3
+     - 206365, 0
+     - 0
+     - 16,786,437
+     - 412,762,192,940
+   * - 2.49e4
+     - 160610, 2
+     - 0
+     - 16,786,449
+     - 1,284,968,014,280
+   * - 7.75e4
+     - 249999, 3
+     - 0
+     - 16,786,489
+     - 4,000,217,999,064
+   * - 2.41e5
+     - 194569, 5
+     - 128
+     - 16,786,612
+     - 12,453,206,728,416
+   * - 7.51e5
+     - 151429, 7
+     - 516
+     - 16,786,995
+     - 38,768,537,607,680
+   * - 2.34e6
+     - 235709, 8
+     - 1,748
+     - 16,788,187
+     - 120,692,662,640,640
+   * - 7.28e6
+     - 183447, 10
+     - 5,397
+     - 16,791,898
+     - 375,730,263,355,392
+   * - 2.27e7
+     - 142774, 12
+     - 17,000
+     - 16,803,452
+     - 1,169,698,176,368,640
+   * - 7.06e7
+     - 222236, 13
+     - 52,905
+     - 16,839,419
+     - 3,641,349,475,893,248
+   * - 2.20e8
+     - 172962, 15
+     - 164,921
+     - 16,951,394
+     - 11,336,178,456,723,456
+   * - 6.84e8
+     - 134613, 17
+     - 513,458
+     - 17,299,972
+     - 35,290,301,635,362,816
+   * - 2.13e9
+     - 209533, 18
+     - 1,598,578
+     - 18,385,171
+     - 109,864,590,738,456,576
+   * - 6.63e9
+     - 163075, 20
+     - 4,976,830
+     - 21,763,595
+     - 342,028,116,688,896,000
+   * - 2.06e10
+     - 253836, 21
+     - 15,494,137
+     - 32,281,016
+     - 1,064,779,801,669,140,480
+   * - 6.42e10
+     - 197556, 23
+     - 48,235,924
+     - 65,023,133
+     - 3,314,800,958,021,566,464
+   * - 2.00e11
+     - 153754, 25
+     - 150,154,667
+     - 166,943,878
+     - 10,318,741,233,500,946,432
+
+Three more runs of each build check the other terms. On the small build they
+start full at a CBS of 100,000 bytes, where the burst term of the bound
+matters (``make test``, ``accuracy``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (b/s at 333 MHz)
+     - Green bytes
+     - Bound (bytes)
+   * - 2.34e6
+     - 101,712
+     - 110,972
+   * - 6.84e8
+     - 613,436
+     - 622,756
+   * - 2.00e11
+     - 150,249,297
+     - 150,268,690
+
+On the 1,024-meter build they start the time base at 0xFFF0BDC0, so that it
+wraps during the run, and the credited total again equals the product
+(``make test``, ``accuracy``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (b/s at 333 MHz)
+     - Credited = product (2^-36 B)
+   * - 8.00e3
+     - 412,759,716,560
+   * - 7.06e7
+     - 3,641,309,423,632,384
+   * - 2.00e11
+     - 10,319,303,578,467,958,784
+
+Synthesis
+~~~~~~~~~
+
+Synthesis is at the ASAP7 slow corner (RVT cells) against a 3,000 ps clock.
+Wide nets are buffered during synthesis, before placement, so the slack is an
+estimate until layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full size (``make synth``)
+     - 1,024 meters (``make synth-1k``)
+   * - Worst setup slack
+     - +314.2 ps
+     - +699.4 ps
+   * - Worst path
+     - hold input to a counter read-mux register
+     - hold input to a counter macro write enable
+   * - Cells
+     - 205,229
+     - 49,176
+   * - Macros
+     - 3,632 (48 fakeram7_2048x39, 3,584 fakeregfile_64x64)
+     - 115 (3 and 112)
+
+Worst endpoint slack by unit at full size (``make synth``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+   * - ``jt_ing``
+     - 548.0
+   * - ``jt_swp``
+     - 500.2
+   * - ``jt_csr``
+     - 474.3
+   * - ``jt_mem``
+     - 314.2
+   * - ``jt_haz``
+     - 503.7
+   * - ``jt_acc``
+     - 492.5
+   * - ``jt_dec``
+     - 494.7
+   * - ``jt_cnt``
+     - 465.5
+
+The same-meter loop closes in one cycle, because no endpoint of ``jt_dec`` has
+less than 494 ps of slack.
+
+Layout
+~~~~~~
+
+``make pnr`` synthesizes the 1,024-meter build, places and routes it under the
+OpenROAD flow scripts from ``syn/pnr/config.mk`` and ``syn/jt_top.sdc``,
+extracts the routed parasitics, and times the layout at the WC and BC corners
+with separate minimum and maximum delays on every port. It then proves the
+synthesized and routed netlists equal to the RTL and runs the gate-level smoke
+test on both from unknown register and memory contents. Every criterion
+passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Criterion
+     - Result (``make pnr``)
+     - Target
+   * - Nets routed
+     - 70,519 of 70,519
+     - all
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Setup slack, WC / BC
+     - +469.2 ps / +563.8 ps
+     - at least 0 at 3,000 ps
+   * - Hold slack, WC / BC
+     - +59.4 ps / +23.6 ps
+     - at least 0
+   * - Hold input to 8,889 flops, setup WC / BC
+     - +469.2 ps / +576.0 ps
+     - at least 0 with a 2,000 ps input delay
+   * - Hold input to 230 macro enables, setup WC / BC
+     - +506.0 ps / +563.8 ps
+     - at least 0 with a 2,000 ps input delay
+   * - Hold input, hold slack WC / BC
+     - +110.5 ps / +166.7 ps (worst of flops and macros)
+     - at least 0
+   * - Paths from an input to an output
+     - 0
+     - 0
+   * - Slew, capacitance and fan-out violations
+     - 0
+     - 0
+   * - Synthesized and routed netlists equal to the RTL
+     - both proved
+     - proved
+   * - Gate-level smoke test from X, synthesized and routed netlists
+     - both pass, control outputs known after reset
+     - pass
+
+The worst setup path at WC runs from the hold input to a state register of
+``jt_dec``. The layout has 54,782 standard cells and 115 macros on a 356 um by
+356 um die, and the layout step takes about four minutes with 6 threads.
+
+Egress shaper
+-------------
+
+Tests
+~~~~~
+
+``make test`` runs 166 shaper runs on fixed seeds: unit testbenches of the
+calendar and the update pipeline, random and directed top-level tests on the
+64-queue and 1,024-queue builds, and ``smoke``, ``all_queues`` and
+``refill_parked`` on the 4,096-queue build. Fourteen of them start the design
+from X instead of a random state. Bound checkers assert the calendar lateness,
+the flag invariant, every calendar entry's place, the forwarded TATs against
+the ops applied one at a time and the selection bound in every run, and an
+unknown value fails every compare of the testbenches. The scoreboard's checks
+are listed in the Jesolo-TCM egress shaper test plan, section Checks in every
+top-level test, and the runs from X in its section Runs from X.
+
+Accuracy
+~~~~~~~~
+
+The accuracy runs (``make test``, tests ``accuracy_queue``,
+``accuracy_node`` and ``accuracy_port``) saturate one queue, one node of 16
+queues or the port with random 64 to 9,216-byte frames for 2,000,000 cycles.
+They run at 16 rates on the 64-queue build, and at the slowest, a middle and
+the fastest rate on the 1,024-queue build, whose calendar turns every 32,768
+clocks. At every rate and level the passed bytes stay below B + R x t plus one
+frame (plus D + 1 frames for a node or the port) and above R x t less one
+frame, and the TAT advance equals the exact sum of the debits. The lower bound
+leaves out the lateness credit that the specification allows.
+
+Queue runs on the 64-queue build (``make test``, ``accuracy_queue``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (b/s at 333 MHz)
+     - M, E
+     - tau (clocks)
+     - Passed bytes
+     - R x t (bytes)
+     - Below upper bound by
+     - Above lower bound by
+     - TAT advance - debits
+   * - 8.00e3
+     - 166500, 25
+     - 6,137,856,000
+     - 23,894
+     - 6
+     - 3,760
+     - 33,103
+     - 0
+   * - 2.49e4
+     - 213933, 23
+     - 1,971,608,558
+     - 18,641
+     - 19
+     - 9,025
+     - 27,838
+     - 0
+   * - 7.75e4
+     - 137440, 22
+     - 633,322,174
+     - 19,283
+     - 58
+     - 8,423
+     - 28,440
+     - 0
+   * - 2.41e5
+     - 176594, 20
+     - 203,436,415
+     - 23,149
+     - 181
+     - 4,680
+     - 32,183
+     - 0
+   * - 7.51e5
+     - 226903, 18
+     - 65,348,059
+     - 21,751
+     - 564
+     - 6,461
+     - 30,402
+     - 0
+   * - 2.34e6
+     - 145772, 17
+     - 20,991,172
+     - 21,133
+     - 1,756
+     - 8,271
+     - 28,592
+     - 0
+   * - 7.28e6
+     - 187300, 15
+     - 6,742,806
+     - 25,617
+     - 5,467
+     - 7,498
+     - 29,365
+     - 0
+   * - 2.27e7
+     - 240659, 13
+     - 2,165,931
+     - 42,809
+     - 17,021
+     - 1,859
+     - 35,004
+     - 0
+   * - 7.06e7
+     - 154610, 12
+     - 695,743
+     - 72,844
+     - 52,987
+     - 7,790
+     - 29,073
+     - 0
+   * - 2.20e8
+     - 198655, 10
+     - 223,487
+     - 187,371
+     - 164,955
+     - 5,231
+     - 31,632
+     - 0
+   * - 6.84e8
+     - 255249, 8
+     - 71,789
+     - 532,350
+     - 513,521
+     - 8,818
+     - 28,045
+     - 0
+   * - 2.13e9
+     - 163983, 7
+     - 23,060
+     - 1,620,494
+     - 1,598,674
+     - 5,828
+     - 31,035
+     - 0
+   * - 6.63e9
+     - 210699, 5
+     - 7,407
+     - 5,002,229
+     - 4,976,791
+     - 2,208
+     - 34,654
+     - 0
+   * - 2.06e10
+     - 135362, 4
+     - 2,379
+     - 15,513,261
+     - 15,493,357
+     - 7,740
+     - 29,120
+     - 0
+   * - 6.42e10
+     - 173924, 2
+     - 764
+     - 48,252,567
+     - 48,232,928
+     - 8,001
+     - 28,854
+     - 0
+   * - 2.00e11
+     - 223473, 0
+     - 698
+     - 150,200,236
+     - 150,154,255
+     - 15,637
+     - 55,196
+     - 0
+
+The node and port runs on the 64-queue build keep these smallest margins
+(``make test``, ``accuracy_node`` and ``accuracy_port``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Below upper bound by at least
+     - Above lower bound by at least
+   * - node
+     - 38,323
+     - 35,352
+   * - port
+     - 36,209
+     - 31,304
+
+Runs on the 1,024-queue build, each with a TAT advance equal to the debits
+(``make test``, ``accuracy_queue``, ``accuracy_node`` and ``accuracy_port``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Rate (b/s at 333 MHz)
+     - Passed bytes
+     - R x t (bytes)
+     - Below upper bound by
+     - Above lower bound by
+   * - queue
+     - 8.00e3
+     - 22,082
+     - 6
+     - 5,572
+     - 31,291
+   * - queue
+     - 2.27e7
+     - 38,448
+     - 17,020
+     - 6,220
+     - 30,643
+   * - queue
+     - 2.00e11
+     - 150,662,194
+     - 150,154,706
+     - 14,339
+     - 516,704
+   * - node
+     - 8.00e3
+     - 49,072
+     - 6
+     - 43,094
+     - 58,281
+   * - node
+     - 2.27e7
+     - 50,776
+     - 17,020
+     - 58,404
+     - 42,971
+   * - node
+     - 2.00e11
+     - 150,670,261
+     - 150,155,682
+     - 71,760
+     - 523,795
+   * - port
+     - 8.00e3
+     - 49,072
+     - 6
+     - 43,094
+     - 58,281
+   * - port
+     - 2.27e7
+     - 51,856
+     - 17,021
+     - 57,324
+     - 44,051
+   * - port
+     - 2.00e11
+     - 150,695,330
+     - 150,155,456
+     - 46,465
+     - 549,089
+
+Synthesis
+~~~~~~~~~
+
+Synthesis is at the ASAP7 slow corner (RVT cells) against a 3,000 ps clock,
+with the constraints of ``syn/jt_shp_top.sdc``. The slack is that of the
+synthesized netlist, an estimate until layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 4,096 queues (``make synth-shp``)
+     - 1,024 queues (``make synth-shp-1k``)
+   * - Worst setup slack
+     - +1,178.6 ps
+     - +1,417.9 ps
+   * - Worst path
+     - node calendar, a walker's re-insert queue to the list choice of the insert port
+     - the same path
+   * - Cells
+     - 377,036
+     - 141,220
+   * - Macros
+     - 600 fakeregfile_64x64
+     - 148 fakeregfile_64x64
+
+Worst endpoint slack by unit at 4,096 queues (``make synth-shp``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+   * - ``jt_shp_hin``
+     - 1,615.3
+   * - ``jt_shp_sel``
+     - 1,339.9
+   * - ``jt_shp_mem``
+     - 1,501.6
+   * - ``jt_shp_upd``
+     - 1,445.3
+   * - ``jt_shp_cal``, queue calendar
+     - 1,220.8
+   * - ``jt_shp_cal``, node calendar
+     - 1,178.6
+   * - ``jt_shp_csr``
+     - 1,393.6
+
+The three loops of the plan close in one cycle: the selection loop (no
+endpoint of ``jt_shp_sel`` below 1,339 ps of slack), the node loop of
+``jt_shp_upd`` (none below 1,445 ps) and the calendar pointer walk (none of
+either calendar below 1,178 ps).
+
+Layout
+~~~~~~
+
+``make pnr-shp`` synthesizes the 1,024-queue build, places and routes the
+whole block under the OpenROAD flow scripts from ``syn/pnr/shaper.mk`` and
+``syn/jt_shp_top.sdc`` with the policer's sign-off script, and times the
+layout at the WC and BC corners with separate minimum and maximum delays on
+every port. It then proves the synthesized and routed netlists equal to the
+RTL and runs the gate-level smoke test on both from unknown register and
+memory contents. Every criterion passes.
+
+We lay out the whole block at the plan's 1,024 queues, because no reduced
+build comes under the 40,000 cells at which the requirements allow a layout at
+a reduced size or unit by unit (design review, section Egress shaper, finding
+P3). This also times the paths between the units and the ports as they are.
+The layout step takes under ten minutes with three threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Criterion
+     - Result (``make pnr-shp``)
+     - Target
+   * - Nets routed
+     - 174,283 of 174,283
+     - all
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Setup slack, WC / BC
+     - +920.9 ps / +1,209.5 ps
+     - at least 0 at 3,000 ps
+   * - Hold slack, WC / BC
+     - +52.6 ps / +10.8 ps
+     - at least 0
+   * - Paths from an input to an output
+     - 0
+     - 0
+   * - Slew, capacitance and fan-out violations
+     - 0
+     - 0
+   * - Synthesized and routed netlists equal to the RTL
+     - both proved
+     - proved
+   * - Gate-level smoke test from X, synthesized and routed netlists
+     - both pass, control outputs known after reset
+     - pass
+
+The worst setup path at WC runs from the ``s_axi_arready`` register to its
+output, and the worst register-to-register path has +1,210.6 ps. The worst
+hold path at BC ends at a dequeue output. The layout has 153,928 standard
+cells and 148 macros on a 400 um by 400 um die. The node calendars'
+next-pointer and wake memories (the wake memories hold exactly 4,096 bits) and
+the walkers' re-insert queues are flops, and every other memory is on macros.
+
+``make pnr-shp SHP_PNR_SIZE=512`` runs the same steps at 512 queues, which
+also passes every criterion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Criterion
+     - Result (``make pnr-shp SHP_PNR_SIZE=512``)
+   * - Setup slack, WC / BC
+     - +1,086.5 ps / +1,411.6 ps
+   * - Hold slack, WC / BC
+     - +48.3 ps / +15.0 ps
