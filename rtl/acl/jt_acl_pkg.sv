@@ -5,7 +5,6 @@ package jt_acl_pkg;
   // Entry fields have the reference build's widths in every build. A smaller
   // build takes child addresses, rows and rule IDs modulo its own sizes and
   // ignores mask bits past its ways and spill entries.
-  localparam int MAX_LISTS = 256;
   localparam int MAX_LEVELS = 4;
   localparam int MAX_LEVEL_SIZE = 4096;
   localparam int MAX_WAYS = 8;
@@ -19,7 +18,6 @@ package jt_acl_pkg;
   localparam int PORT_W = 16;
   localparam int PROTO_W = 8;
   localparam int TAG_W = 16;
-  localparam int KEY_W = 2 * ADDR_W + 2 * PORT_W + PROTO_W;  // 104 bits, positions 0 to 103
 
   // ENTRY FIELDS
   localparam int KIND_W = 2;
@@ -31,7 +29,6 @@ package jt_acl_pkg;
   localparam int RESULT_W = 16;
   localparam int PRIORITY_W = 16;
   localparam int RULE_ID_W = $clog2(MAX_RULE_IDS);
-  localparam int RANK_W = PRIORITY_W + RULE_ID_W;  // (priority, rule ID), lower wins
 
   // PIPELINE
   // Root read in S0, one level every four stages, bucket read in S(4 LEVELS + 4),
