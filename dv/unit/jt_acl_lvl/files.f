@@ -1,0 +1,6 @@
+../../../rtl/acl/jt_acl_pkg.sv
+../../../rtl/jt_ram_1rw.sv
+../../../rtl/models/fakeram7_2048x39.v
+../../../rtl/acl/jt_acl_lvl.sv
+../../../rtl/acl/bind/jt_acl_lvl_checker.sv
+tb_jt_acl_lvl.sv
