@@ -12,7 +12,8 @@ module fakeram7_2048x39 (
   integer row;
 
   // A write leaves rd_out alone. An unknown control or address spoils what
-  // the access could have touched.
+  // the access could have touched, and only a possible write touches the
+  // array.
   always @(posedge clk) begin
     if (ce_in === 1'b1 && we_in === 1'b0) begin
       rd_out <= memory[addr_in];
@@ -24,10 +25,12 @@ module fakeram7_2048x39 (
       end
     end else if (ce_in !== 1'b0) begin
       rd_out <= 39'bx;
-      if (^addr_in === 1'bx) begin
-        for (row = 0; row < 2048; row = row + 1) memory[row] <= 39'bx;
-      end else begin
-        memory[addr_in] <= 39'bx;
+      if (we_in !== 1'b0) begin
+        if (^addr_in === 1'bx) begin
+          for (row = 0; row < 2048; row = row + 1) memory[row] <= 39'bx;
+        end else begin
+          memory[addr_in] <= 39'bx;
+        end
       end
     end
   end
