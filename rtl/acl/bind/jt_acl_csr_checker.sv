@@ -282,7 +282,7 @@ module jt_acl_csr_checker
   // READBACK
   a_readback_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    command_done && csr_ing_command.read |=> read_words == $past(
+    command_done && csr_ing_command.read |=> read_words === $past(
       done_data
   ))
   else $error("READ registers not loaded at the read's completion");

@@ -163,7 +163,7 @@ module jt_acl_res_checker
 
   a_completion_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_csr_completion.data ==
+    res_csr_completion.data ===
       (res_csr_completion.done && expected_s13.result_read ? STAGE_W'(memory_word) : '0))
   else $error("result completion data wrong");
 
