@@ -3,7 +3,6 @@
 class jt_acl_limit_probe;
   tb_key_t key;
   tb_result_t want;
-  bit check_word = 1;
   longint generation;  // resets before the key was taken
   string label;
 endclass
@@ -58,13 +57,21 @@ class jt_acl_limit_observer extends jt_acl_observer;
 
     // The ports are read directly, so that an unknown bit fails.
     if (env.vif.down_error !== probe.want.error || env.vif.down_hit !== probe.want.hit ||
-        env.vif.down_rule_id !== probe.want.rule_id ||
-        (probe.check_word && env.vif.down_result !== probe.want.result))
+        env.vif.down_rule_id !== probe.want.rule_id || env.vif.down_result !== probe.want.result)
       env.fail($sformatf(
-               "%s: list %0d tag 0x%04h gave hit %b id %0d result 0x%04h error %b, expected hit %b id %0d result 0x%04h error %b",
-               probe.label, key.list, key.tag, env.vif.down_hit, env.vif.down_rule_id,
-               env.vif.down_result, env.vif.down_error, probe.want.hit, probe.want.rule_id,
-               probe.want.result, probe.want.error));
+               "%s: list %0d tag %h: hit %b id %0d word %h error %b, expected %b %0d %h %b",
+               probe.label,
+               key.list,
+               key.tag,
+               env.vif.down_hit,
+               env.vif.down_rule_id,
+               env.vif.down_result,
+               env.vif.down_error,
+               probe.want.hit,
+               probe.want.rule_id,
+               probe.want.result,
+               probe.want.error
+               ));
   endfunction
 
   function int unsigned outstanding();
@@ -99,11 +106,12 @@ class jt_acl_limit_source extends jt_acl_key_source;
     if (probe != null) key = probe.key;
     else begin
       key = super.next_key();
-      if (filler_lists.size() != 0) key.list = 8'(filler_lists[$urandom_range(0, filler_lists.size() - 1)]);
+      if (filler_lists.size() != 0)
+        key.list = 8'(filler_lists[$urandom_range(0, filler_lists.size()-1)]);
     end
     key.tag = next_tag++;
     if (probe != null) begin
-      probe.key.tag = key.tag;
+      probe.key.tag  = key.tag;
       probe.want.tag = key.tag;
       observer.expect_probe(probe);
     end
@@ -112,28 +120,47 @@ class jt_acl_limit_source extends jt_acl_key_source;
 endclass
 
 // ERROR COUNT BACKDOOR
+// The test posts a request and a module bound into the testbench serves it, because some
+// simulators refuse a force of a design variable from a class task.
+class jt_acl_limit_backdoor;
+  static bit [31:0] count_value;
+  static bit requested;
+  static bit served;
+
+  static task preset_error_count(jt_acl_env env, bit [31:0] value, output bit done);
+    count_value = value;
+    served = 0;
+    requested = 1;
+    env.error_count = value;
+    repeat (3) @(negedge env.vif.clk);
+    requested = 0;
+    done = served;
+  endtask
+endclass
+
 // The count is forced for exactly one rising edge, from one falling edge to the next, and keeps
 // the forced value after the release until the design next writes it. The checker's step
 // assertion would see the jump, so its attempts are killed until the forced value is its past.
-class jt_acl_limit_backdoor;
-  static bit [31:0] count_value;
-
-  static task preset_error_count(jt_acl_env env, bit [31:0] value, output bit done);
-    done = 0;
+module jt_acl_limit_backdoor_port;
 `ifndef JT_NETLIST
-    @(negedge env.vif.clk);
-    $assertkill(0, tb_acl.dut.u_csr.u_csr_checker.a_error_step);
-    count_value = value;
-    force tb_acl.dut.u_csr.error_count = count_value;
-    env.error_count = value;
-    @(negedge env.vif.clk);
-    release tb_acl.dut.u_csr.error_count;
-    @(negedge env.vif.clk);
-    $asserton(0, tb_acl.dut.u_csr.u_csr_checker.a_error_step);
-    done = 1;
+  bit [31:0] count_value;
+
+  always @(negedge tb_acl.clk) begin
+    if (jt_acl_limit_backdoor::requested && !jt_acl_limit_backdoor::served) begin
+      $assertkill(0, tb_acl.dut.u_csr.u_csr_checker.a_error_step);
+      count_value = jt_acl_limit_backdoor::count_value;
+      force tb_acl.dut.u_csr.error_count = count_value;
+      jt_acl_limit_backdoor::served = 1;
+      @(negedge tb_acl.clk);
+      release tb_acl.dut.u_csr.error_count;
+      @(negedge tb_acl.clk);
+      $asserton(0, tb_acl.dut.u_csr.u_csr_checker.a_error_step);
+    end
+  end
 `endif
-  endtask
-endclass
+endmodule
+
+bind tb_acl jt_acl_limit_backdoor_port u_limit_backdoor ();
 
 // COMMON STEPS
 virtual class jt_acl_limit_base extends jt_acl_test_base;
@@ -179,7 +206,7 @@ virtual class jt_acl_limit_base extends jt_acl_test_base;
   function tb_rule_t protocol_rule(int protocol, int rule_priority, int rule_id);
     tb_rule_t rule = catch_all(rule_priority, rule_id);
     rule.protocol_value = 8'(protocol);
-    rule.protocol_mask = 8'hFF;
+    rule.protocol_mask  = 8'hFF;
     return rule;
   endfunction
 
@@ -206,8 +233,8 @@ virtual class jt_acl_limit_base extends jt_acl_test_base;
 
   function bit [73:0] leaf_word(int row, int way_mask);
     bit [73:0] word = {10'($urandom), $urandom, $urandom};
-    word[1:0] = KIND_LEAF;
-    word[12:2] = 11'(row);
+    word[1:0]   = KIND_LEAF;
+    word[12:2]  = 11'(row);
     word[20:13] = 8'(way_mask);
     return word;
   endfunction
@@ -253,7 +280,8 @@ virtual class jt_acl_limit_base extends jt_acl_test_base;
   // Levels 1 to depth - 1 hold nodes of count zero at path_entry, so that the walk of every
   // key reaches entry path_entry of level depth. The root's node word is returned.
   task chain_to(int depth, output bit [73:0] root_node);
-    for (int level = 1; level < depth; level++) write_level(level, path_entry, pass_word(path_entry));
+    for (int level = 1; level < depth; level++)
+      write_level(level, path_entry, pass_word(path_entry));
     root_node = pass_word(path_entry);
   endtask
 
@@ -281,15 +309,15 @@ virtual class jt_acl_limit_base extends jt_acl_test_base;
     jt_acl_limit_probe probe = new();
     probe.key = key;
     probe.want = '{hit: 1, rule_id: 13'(rule_id), result: 0, error: 0, tag: 0};
-    probe.want.result = result_words[rule_id % build.rule_ids];
+    probe.want.result = result_words[rule_id%build.rule_ids];
     probe.label = label;
     return probe;
   endfunction
 
   function jt_acl_limit_probe miss_probe(tb_key_t key, bit [15:0] result, bit error, string label);
     jt_acl_limit_probe probe = new();
-    probe.key = key;
-    probe.want = '{hit: 0, rule_id: 0, result: result, error: error, tag: 0};
+    probe.key   = key;
+    probe.want  = '{hit: 0, rule_id: 0, result: result, error: error, tag: 0};
     probe.label = label;
     return probe;
   endfunction
@@ -311,8 +339,8 @@ virtual class jt_acl_limit_base extends jt_acl_test_base;
   task finish();
     wait_sent();
     env.stop_traffic();
-    require(observer.outstanding() == 0,
-            $sformatf("%0d probes got no result", observer.outstanding()));
+    require(observer.outstanding() == 0, $sformatf(
+            "%0d probes got no result", observer.outstanding()));
     $display("%s: %0d probes checked, %0d dropped by reset", env.test_name, observer.checked,
              observer.dropped);
   endtask
@@ -326,17 +354,25 @@ virtual class jt_acl_limit_base extends jt_acl_test_base;
     env.read_entry(target, index, data, slverr);
     if (slverr) env.fail($sformatf("%s: read of table %0d index %0d refused", what, target, index));
     else if (((data ^ value) & mask) != 0)
-      env.fail($sformatf("%s: table %0d index %0d read 0x%064h, expected 0x%064h", what, target,
-                         index, data & mask, value & mask));
+      env.fail($sformatf(
+               "%s: table %0d index %0d read 0x%064h, expected 0x%064h",
+               what,
+               target,
+               index,
+               data & mask,
+               value & mask
+               ));
   endtask
 
   task expect_register(bit [11:0] offset, bit [31:0] value, string what);
     bit [31:0] data;
-    bit [1:0] response;
+    bit [ 1:0] response;
     env.read_register(offset, data, response);
     if (response != 2'b00 || data != value)
-      env.fail($sformatf("%s: 0x%03h read 0x%08h response %b, expected 0x%08h", what, offset, data,
-                         response, value));
+      env.fail(
+          $sformatf(
+          "%s: 0x%03h read 0x%08h response %b, expected 0x%08h", what, offset, data, response, value
+          ));
   endtask
 
   function int min_int(int a, int b);
@@ -356,7 +392,9 @@ class jt_acl_out_of_range_test extends jt_acl_limit_base;
   endfunction
 
   function int range_list();
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: return build.num_lists;
       1: return 255;
       default: return $urandom_range(build.num_lists, 255);
@@ -438,8 +476,8 @@ class jt_acl_out_of_range_test extends jt_acl_limit_base;
       env.start_traffic();
     end
     env.stop_traffic();
-    require(clears_with_key >= 3, $sformatf("only %0d clears met a key at their edge",
-                                            clears_with_key));
+    require(clears_with_key >= 3, $sformatf(
+            "only %0d clears met a key at their edge", clears_with_key));
 
     // SATURATION
     // In-range fillers, so that only probes change the count.
@@ -449,7 +487,6 @@ class jt_acl_out_of_range_test extends jt_acl_limit_base;
     require(done, "no backdoor to the error count in this build");
     check_count(preset, "preset count");
     env.start_traffic();
-    base_count = observer.range_count;
     repeat (5) send(miss_probe(random_key(range_list()), global_value, 1, "near the limit"));
     wait_sent();
     env.stop_traffic();
@@ -511,8 +548,8 @@ class jt_acl_disabled_list_test extends jt_acl_limit_base;
       @(posedge env.vif.clk);
       if (watching && env.vif.rst_n === 1'b1 && env.vif.down_valid === 1'b1 && !held_before)
         arrivals.push_back('{cycle: longint'(env.vif.cycle), tag: env.vif.down_tag,
-                             hit: env.vif.down_hit, rule_id: env.vif.down_rule_id,
-                             result: env.vif.down_result, error: env.vif.down_error});
+                           hit: env.vif.down_hit, rule_id: env.vif.down_rule_id,
+                           result: env.vif.down_result, error: env.vif.down_error});
       held_before = (env.vif.hold === 1'b1);
     end
   endtask
@@ -551,7 +588,7 @@ class jt_acl_disabled_list_test extends jt_acl_limit_base;
     write_result(tree_id, 16'($urandom));
     write_result(spill_id, 16'($urandom));
     for (int way = 0; way < build.ways; way++)
-    write_rule(TABLE_BUCKET, bucket_index(2, way), catch_all(20 + way, tree_id + way));
+      write_rule(TABLE_BUCKET, bucket_index(2, way), catch_all(20 + way, tree_id + way));
     write_rule(TABLE_SPILL, 0, catch_all(10, spill_id));
     chain_to(build.levels, root_node);
     write_level(build.levels, path_entry, leaf_word(2, 1));
@@ -606,7 +643,7 @@ class jt_acl_disabled_list_test extends jt_acl_limit_base;
     repeat (40) change_global(16'($urandom));
     env.hold_percent = 0;
     env.stop_traffic();
-    watching = 0;
+    watching   = 0;
 
     // Each result carries the value of the cycle before its first appearance.
     last_value = value_in(0);
@@ -620,9 +657,16 @@ class jt_acl_disabled_list_test extends jt_acl_limit_base;
       if (arrival.result !== expected || arrival.hit !== 1'b0 || arrival.rule_id !== 0 ||
           arrival.error !== (list >= build.num_lists))
         env.fail($sformatf(
-                 "result of list %0d in cycle %0d: hit %b id %0d result 0x%04h error %b, expected the global default 0x%04h of cycle %0d",
-                 list, arrival.cycle, arrival.hit, arrival.rule_id, arrival.result, arrival.error,
-                 expected, arrival.cycle - 1));
+                 "list %0d in cycle %0d: hit %b id %0d word %h error %b, expected %h of cycle %0d",
+                 list,
+                 arrival.cycle,
+                 arrival.hit,
+                 arrival.rule_id,
+                 arrival.result,
+                 arrival.error,
+                 expected,
+                 arrival.cycle - 1
+                 ));
     end
     $display("%s: %0d results checked against %0d register values, %0d changes between neighbours",
              env.test_name, checked, changes.size(), changed);
@@ -657,8 +701,8 @@ class jt_acl_node_encodings_test extends jt_acl_limit_base;
     outcomes = min_int(build.level_size, 256);
     for (int outcome = 0; outcome < outcomes; outcome++) begin
       write_result(outcome + 1, 16'($urandom));
-      write_rule(TABLE_BUCKET, bucket_index(outcome_row(outcome), outcome % build.ways),
-                 catch_all($urandom_range(0, 65535), outcome + 1));
+      write_rule(TABLE_BUCKET, bucket_index(outcome_row(outcome), outcome % build.ways), catch_all(
+                 $urandom_range(0, 65535), outcome + 1));
     end
   endtask
 
@@ -668,7 +712,7 @@ class jt_acl_node_encodings_test extends jt_acl_limit_base;
     wait_sent();
     for (int entry = 0; entry < build.level_size; entry++) begin
       int outcome = outcome_id(entry) - 1;
-      word[12:2] = 11'(outcome_row(outcome));
+      word[12:2]  = 11'(outcome_row(outcome));
       word[20:13] = 8'(1 << (outcome % build.ways));
       write_level(depth, entry, word);
     end
@@ -712,7 +756,7 @@ class jt_acl_node_encodings_test extends jt_acl_limit_base;
   task end_case(int depth, bit [73:0] end_word, string label);
     bit [73:0] root_node;
     bit [15:0] list_default = 16'($urandom);
-    bit [1:0] kind = end_word[1:0];
+    bit [ 1:0] kind = end_word[1:0];
     wait_sent();
     if (depth == 0) root_node = end_word;
     else begin
@@ -758,7 +802,8 @@ class jt_acl_node_encodings_test extends jt_acl_limit_base;
 
       // Positions at the top of the key and beyond it
       positions = '{103, 104, 127, 103, 126, 0, 105, 102};
-      node_case(depth, 8, $urandom_range(0, build.level_size - 1), positions, "positions 103 to 127");
+      node_case(depth, 8, $urandom_range(0, build.level_size - 1), positions,
+                "positions 103 to 127");
       positions = '{127, 103};
       node_case(depth, 2, 0, positions, "positions 127 and 103");
       random_positions(positions, 104, 127);
@@ -843,11 +888,11 @@ class jt_acl_bucket_cases_test extends jt_acl_limit_base;
     env.start_traffic();
     write_ids(1, 40);
     for (int entry = 0; entry < build.spill_entries; entry++)
-    write_rule(TABLE_SPILL, entry, catch_all(60000, 1));
+      write_rule(TABLE_SPILL, entry, catch_all(60000, 1));
 
     // EMPTY WAY MASK
     for (int way = 0; way < build.ways; way++)
-    write_rule(TABLE_BUCKET, bucket_index(row, way), catch_all(10 + way, 10 + way));
+      write_rule(TABLE_BUCKET, bucket_index(row, way), catch_all(10 + way, 10 + way));
     list_case(row, 0, 0, list_default);
     expect_default(list_default, "empty way mask");
     write_rule(TABLE_SPILL, 1, catch_all(500, 30));
@@ -883,8 +928,8 @@ class jt_acl_bucket_cases_test extends jt_acl_limit_base;
     // ONE RULE IN THE SPILL AND IN A BUCKET
     shared = catch_all(150, 7);
     for (int way = 0; way < build.ways; way++)
-    write_rule(TABLE_BUCKET, bucket_index(row, way), (way == build.ways - 1) ? shared :
-               catch_all(400 + way, 24 + way));
+      write_rule(TABLE_BUCKET, bucket_index(row, way), (way == build.ways - 1) ? shared : catch_all(
+                 400 + way, 24 + way));
     write_rule(TABLE_SPILL, build.spill_entries - 1, shared);
     list_case(row, all_mask, 1 << (build.spill_entries - 1), list_default);
     expect_hits(7, "same rule in the spill and the bucket");
@@ -894,7 +939,7 @@ class jt_acl_bucket_cases_test extends jt_acl_limit_base;
 
     // ROW BEYOND THE BUILD'S ROWS
     for (int way = 0; way < build.ways; way++)
-    write_rule(TABLE_BUCKET, bucket_index(5, way), catch_all(50 + way, 32 + way));
+      write_rule(TABLE_BUCKET, bucket_index(5, way), catch_all(50 + way, 32 + way));
     for (int copy = 1; copy <= 3; copy++) begin
       int field = 5 + build.rows * ((copy == 3) ? 2048 / build.rows - 1 : copy);
       list_case(field, all_mask & ~1, 0, list_default);
@@ -912,7 +957,7 @@ class jt_acl_bucket_cases_test extends jt_acl_limit_base;
     // SPILL MASK BITS BEYOND SPILL_ENTRIES
     // Every spill entry is a better catch-all rule, so any entry admitted in error shows.
     for (int entry = 0; entry < build.spill_entries; entry++)
-    write_rule(TABLE_SPILL, entry, catch_all(1, 20 + entry));
+      write_rule(TABLE_SPILL, entry, catch_all(1, 20 + entry));
     if (build.spill_entries < 32) begin
       bit [31:0] high_mask = 32'hFFFF_FFFF << build.spill_entries;
       list_case(5, 0, high_mask, list_default);
@@ -929,7 +974,7 @@ class jt_acl_bucket_cases_test extends jt_acl_limit_base;
     write_result(small_id, 16'($urandom));
     write_rule(TABLE_BUCKET, bucket_index(6, 0), catch_all(5, build.rule_ids + small_id));
     for (int way = 1; way < build.ways; way++)
-    write_rule(TABLE_BUCKET, bucket_index(6, way), catch_all(9, 8191 - way));
+      write_rule(TABLE_BUCKET, bucket_index(6, way), catch_all(9, 8191 - way));
     list_case(6, all_mask, 0, list_default);
     expect_hits(build.rule_ids + small_id, "rule ID one table above");
     list_case(6, all_mask & ~1, 0, list_default);
@@ -951,7 +996,7 @@ class jt_acl_bucket_cases_test extends jt_acl_limit_base;
     ranged.dst_port_high = 16'h0000;
     write_rule(TABLE_BUCKET, bucket_index(7, 1), ranged);
     for (int way = 2; way < build.ways; way++)
-    write_rule(TABLE_BUCKET, bucket_index(7, way), catch_all(70, 14 + way));
+      write_rule(TABLE_BUCKET, bucket_index(7, way), catch_all(70, 14 + way));
     ranged = catch_all(0, 1);
     ranged.src_port_low = 16'd1;
     ranged.src_port_high = 16'd0;
@@ -959,7 +1004,9 @@ class jt_acl_bucket_cases_test extends jt_acl_limit_base;
     list_case(7, all_mask, 1, list_default);
     repeat (keys_per_case) begin
       tb_key_t key = random_key(0);
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: key.src_port = 16'd999;
         1: key.src_port = 16'd1000;
         2: key.dst_port = $urandom_range(0, 1) ? 16'hFFFF : 16'h0000;
@@ -1016,20 +1063,21 @@ class jt_acl_command_errors_test extends jt_acl_limit_base;
   task refuse(bit read, int target, int index);
     tb_command_t command;
     bit slverr;
-    command.read = read;
+    command.read   = read;
     command.target = target;
-    command.index = index;
-    command.data = random_entry(target);
+    command.index  = index;
+    command.data   = random_entry(target);
     env.command(command, slverr);
     refusals++;
     if (!slverr)
-      env.fail($sformatf("%s command to table %0d index 0x%04h not refused",
-                         read ? "read" : "write", target, index));
+      env.fail(
+          $sformatf(
+          "%s command to table %0d index 0x%04h not refused", read ? "read" : "write", target, index
+          ));
   endtask
 
   task check_sentinels(string what);
-    foreach (sentinels[target, index])
-    expect_entry(target, index, sentinels[target][index], what);
+    foreach (sentinels[target, index]) expect_entry(target, index, sentinels[target][index], what);
   endtask
 
   task timed_write(bit [11:0] offset, bit [31:0] data, output bit [1:0] response,
@@ -1042,13 +1090,18 @@ class jt_acl_command_errors_test extends jt_acl_limit_base;
 
   task expect_refused_access(bit write, bit [11:0] offset);
     bit [31:0] data;
-    bit [1:0] response;
+    bit [ 1:0] response;
     if (write) env.write_register(offset, $urandom, response);
     else env.read_register(offset, data, response);
     if (response != 2'b10 || (!write && data != 0))
-      env.fail($sformatf("%s of 0x%03h answered %b with 0x%08h, expected SLVERR%s",
-                         write ? "write" : "read", offset, response, data,
-                         write ? "" : " and zero"));
+      env.fail($sformatf(
+               "%s of 0x%03h answered %b with 0x%08h, expected SLVERR%s",
+               write ? "write" : "read",
+               offset,
+               response,
+               data,
+               write ? "" : " and zero"
+               ));
   endtask
 
   virtual task run();
@@ -1062,7 +1115,7 @@ class jt_acl_command_errors_test extends jt_acl_limit_base;
     env.wait_released();
     env.host.random_timing = 0;
     for (int target = 0; target <= 7; target++)
-    if (target == 0 || target > 4 || target <= build.levels) tables.push_back(target);
+      if (target == 0 || target > 4 || target <= build.levels) tables.push_back(target);
 
     // COMMANDS BEYOND EACH TABLE
     foreach (tables[i]) begin
@@ -1070,8 +1123,12 @@ class jt_acl_command_errors_test extends jt_acl_limit_base;
       int size = table_size(target);
       int indexes[$];
       if (target == TABLE_BUCKET) begin
-        indexes = '{bucket_index(build.rows, 0), bucket_index(build.rows, build.ways - 1),
-                    bucket_index(2047, 0), 65535};
+        indexes = '{
+            bucket_index(build.rows, 0),
+            bucket_index(build.rows, build.ways - 1),
+            bucket_index(2047, 0),
+            65535
+        };
         if (build.ways < 8) begin
           indexes.push_back(bucket_index(0, build.ways));
           indexes.push_back(bucket_index(build.rows - 1, 7));
@@ -1111,7 +1168,8 @@ class jt_acl_command_errors_test extends jt_acl_limit_base;
       refuse(1, bad_tables[i], bad_indexes[i]);
       expect_register(REG_STATUS, 0, "STATUS after a refused command");
       for (int word = 0; word < 8; word++)
-      expect_register(REG_READ0 + 12'(4 * word), readback[32*word+:32], "READ after a refused read");
+      expect_register(REG_READ0 + 12'(4 * word), readback[32*word+:32],
+                      "READ after a refused read");
     end
     check_sentinels("entry after refused commands");
 
@@ -1145,7 +1203,7 @@ class jt_acl_command_errors_test extends jt_acl_limit_base;
       env.valid_percent = 95;
       env.idle_every = 4;
       for (int i = 0; i < 32; i++) begin
-        int target = tables[i % tables.size()];
+        int target = tables[i%tables.size()];
         int index = alias_of(target, $urandom_range(0, 65535));
         written[target][index] = random_entry(target);
         env.write_entry(target, index, written[target][index]);
@@ -1170,7 +1228,7 @@ class jt_acl_command_errors_test extends jt_acl_limit_base;
       tb_command_t command;
       if (env.current != null)
         while (env.current.slot < 0 || env.slot_count < env.current.slot + latency + 8)
-          @(posedge env.vif.clk);
+        @(posedge env.vif.clk);
       env.flight_hold_offset = 1 + round;
       env.flight_hold_length = hold_length;
       env.write_entry(TABLE_RESULT, index, random_entry(TABLE_RESULT));
@@ -1186,20 +1244,28 @@ class jt_acl_command_errors_test extends jt_acl_limit_base;
       timed_write(REG_COMMAND, command_word(command), response, response_cycle);
       env.unlock();
       if (response != 2'b10 || response_cycle > hold_start + 8)
-        env.fail($sformatf("refused command in a hold answered %b in cycle %0d, hold from %0d",
-                           response, response_cycle, hold_start));
+        env.fail($sformatf(
+                 "refused command in a hold answered %b in cycle %0d, hold from %0d",
+                 response,
+                 response_cycle,
+                 hold_start
+                 ));
 
       // Accepted, after the hold; a read of the same entry then returns the second write.
       env.lock();
       env.stage_entry(TABLE_RESULT, second, aborted);
       command.target = TABLE_RESULT;
-      command.index = index;
+      command.index  = index;
       timed_write(REG_COMMAND, command_word(command), response, response_cycle);
       env.unlock();
       if (response != 2'b00 || response_cycle < hold_start + hold_length)
         env.fail($sformatf(
                  "command written in a hold of %0d cycles from cycle %0d answered %b in cycle %0d",
-                 hold_length, hold_start, response, response_cycle));
+                 hold_length,
+                 hold_start,
+                 response,
+                 response_cycle
+                 ));
       expect_entry(TABLE_RESULT, index, second, "entry after two writes");
       if (sentinels[TABLE_RESULT].exists(index)) sentinels[TABLE_RESULT][index] = second;
     end
@@ -1215,8 +1281,8 @@ endclass
 // in random patterns, each followed at once by STATUS and READ0 to READ7. Writes with the same
 // holds, each followed by keys that must see them.
 class jt_acl_hold_flight_test extends jt_acl_limit_base;
-  bit [ENTRY_BITS-1:0] pair[int][2];  // two entries of each table, read in turn
-  int pair_index[int][2];
+  bit [ENTRY_BITS-1:0] pair[int];  // entry which of each table at 2 x table + which
+  int pair_index[int];
   int tables[$];
   int reads;
   int writes;
@@ -1254,7 +1320,8 @@ class jt_acl_hold_flight_test extends jt_acl_limit_base;
     bit [255:0] data;
     bit slverr;
     bit [ENTRY_BITS-1:0] mask = jt_acl_table_model::width_mask(target);
-    int index = pair_index[target][which];
+    int index = pair_index[2*target+which];
+    bit [ENTRY_BITS-1:0] expected = pair[2*target+which];
     jt_acl_command_record earlier;
     wait_flight_over();
     earlier = env.current;
@@ -1271,9 +1338,16 @@ class jt_acl_hold_flight_test extends jt_acl_limit_base;
     join
     reads++;
     if (slverr) env.fail($sformatf("read of table %0d refused", target));
-    else if (((data ^ pair[target][which]) & mask) != 0)
-      env.fail($sformatf("read of table %0d index %0d, hold at %0d for %0d: 0x%064h, expected 0x%064h",
-                         target, index, offset, length, data & mask, pair[target][which] & mask));
+    else if (((data ^ expected) & mask) != 0)
+      env.fail($sformatf(
+               "read of table %0d index %0d, hold at %0d for %0d: 0x%064h, expected 0x%064h",
+               target,
+               index,
+               offset,
+               length,
+               data & mask,
+               expected & mask
+               ));
     env.flight_hold_offset = -1;
   endtask
 
@@ -1300,7 +1374,7 @@ class jt_acl_hold_flight_test extends jt_acl_limit_base;
 
   task restore_list();
     for (int level = 1; level < build.levels; level++)
-    write_level(level, path_entry, pass_word(path_entry));
+      write_level(level, path_entry, pass_word(path_entry));
     write_level(build.levels, path_entry, leaf_word(0, (1 << build.ways) - 1));
     chain_row = 0;
     leaf_row = 0;
@@ -1333,17 +1407,17 @@ class jt_acl_hold_flight_test extends jt_acl_limit_base;
       default:
       if (target == build.levels) begin
         chain_row = 1 - chain_row;
-        leaf_row = chain_row;
+        leaf_row  = chain_row;
         write_level(target, path_entry, leaf_word(chain_row, all_ways));
       end else if (leaf_depth == target) begin
         // Back to the walk through the node
         leaf_depth = build.levels;
-        leaf_row = chain_row;
+        leaf_row   = chain_row;
         write_level(target, path_entry, pass_word(path_entry));
       end else begin
         // A leaf one level up, on the other row
         leaf_depth = target;
-        leaf_row = 1 - chain_row;
+        leaf_row   = 1 - chain_row;
         write_level(target, path_entry, leaf_word(leaf_row, all_ways));
       end
     endcase
@@ -1357,7 +1431,7 @@ class jt_acl_hold_flight_test extends jt_acl_limit_base;
     env.wait_released();
     env.host.random_timing = 0;
     for (int target = 0; target <= 7; target++)
-    if (target == 0 || target > 4 || target <= build.levels) tables.push_back(target);
+      if (target == 0 || target > 4 || target <= build.levels) tables.push_back(target);
 
     // READ SIDE SETUP
     // Two entries of each table with different content, apart from the write side's.
@@ -1372,9 +1446,9 @@ class jt_acl_hold_flight_test extends jt_acl_limit_base;
           TABLE_RESULT: index = build.rule_ids - 1 - which;
           default: index = which * (build.level_size - 1);
         endcase
-        pair_index[target][which] = index;
-        pair[target][which] = random_entry();
-        env.write_entry(target, index, pair[target][which]);
+        pair_index[2*target+which] = index;
+        pair[2*target+which] = random_entry();
+        env.write_entry(target, index, pair[2*target+which]);
       end
     end
 
@@ -1382,13 +1456,13 @@ class jt_acl_hold_flight_test extends jt_acl_limit_base;
     list_default = 16'($urandom);
     root_node = pass_word(path_entry);
     for (int row = 0; row < 2; row++)
-    for (int way = 0; way < build.ways; way++) begin
-      way_priority[row][way] = $urandom_range(0, 200);
-      way_id[row][way] = 8 + 8 * row + way;
-      write_result(way_id[row][way], 16'($urandom));
-      write_rule(TABLE_BUCKET, bucket_index(row, way), catch_all(way_priority[row][way],
-                                                                 way_id[row][way]));
-    end
+      for (int way = 0; way < build.ways; way++) begin
+        way_priority[row][way] = $urandom_range(0, 200);
+        way_id[row][way] = 8 + 8 * row + way;
+        write_result(way_id[row][way], 16'($urandom));
+        write_rule(TABLE_BUCKET, bucket_index(row, way), catch_all(
+                   way_priority[row][way], way_id[row][way]));
+      end
     write_result(2, 16'($urandom));
     spill_priority = 100;
     write_rule(TABLE_SPILL, 0, catch_all(spill_priority, 2));
@@ -1400,16 +1474,16 @@ class jt_acl_hold_flight_test extends jt_acl_limit_base;
     env.idle_every = 8;
     env.start_traffic();
     foreach (tables[i])
-    for (int offset = 1; offset <= offsets; offset++) begin
-      read_with_hold(tables[i], offset % 2, offset, 1, 0);
-      read_with_hold(tables[i], (offset + 1) % 2, offset, 12, 0);
-    end
+      for (int offset = 1; offset <= offsets; offset++) begin
+        read_with_hold(tables[i], offset % 2, offset, 1, 0);
+        read_with_hold(tables[i], (offset + 1) % 2, offset, 12, 0);
+      end
 
     // RANDOM HOLD PATTERNS
     repeat (8 * tables.size()) begin
-      int target = tables[$urandom_range(0, tables.size() - 1)];
-      read_with_hold(target, $urandom_range(0, 1), $urandom_range(1, offsets),
-                     $urandom_range(1, 3), $urandom_range(20, 60));
+      int target = tables[$urandom_range(0, tables.size()-1)];
+      read_with_hold(target, $urandom_range(0, 1), $urandom_range(1, offsets), $urandom_range(1, 3),
+                     $urandom_range(20, 60));
     end
 
     // WRITES
@@ -1493,7 +1567,9 @@ virtual class jt_acl_reset_base extends jt_acl_limit_base;
     repeat (keys) begin
       int list = $urandom_range(0, 1);
       tb_key_t key = random_key(list);
-      case ($urandom_range(0, 2))
+      case ($urandom_range(
+          0, 2
+      ))
         0: key.protocol = 6;
         1: key.protocol = 17;
         default: ;
@@ -1510,18 +1586,24 @@ virtual class jt_acl_reset_base extends jt_acl_limit_base;
   task first_access();
     bit aborted;
     case (first_kind)
-      0: env.host.read(REG_GLOBAL_DEFAULT, first_data, first_response, first_response_cycle,
-                       first_accept, aborted, 1);
-      1: env.host.read(REG_ID, first_data, first_response, first_response_cycle, first_accept,
-                       aborted, 1);
-      2: env.host.read(REG_STATUS, first_data, first_response, first_response_cycle, first_accept,
-                       aborted, 1);
-      3: env.host.read(REG_ERROR_COUNT, first_data, first_response, first_response_cycle,
-                       first_accept, aborted, 1);
-      4: env.host.read(REG_READ0, first_data, first_response, first_response_cycle, first_accept,
-                       aborted, 1);
-      5: env.host.write(REG_STAGE0 + 12'(4 * $urandom_range(0, 7)), first_write, 4'hF,
-                        first_response, first_response_cycle, first_accept, aborted, 1);
+      0:
+      env.host.read(REG_GLOBAL_DEFAULT, first_data, first_response, first_response_cycle,
+                    first_accept, aborted, 1);
+      1:
+      env.host.read(REG_ID, first_data, first_response, first_response_cycle, first_accept, aborted,
+                    1);
+      2:
+      env.host.read(REG_STATUS, first_data, first_response, first_response_cycle, first_accept,
+                    aborted, 1);
+      3:
+      env.host.read(REG_ERROR_COUNT, first_data, first_response, first_response_cycle, first_accept,
+                    aborted, 1);
+      4:
+      env.host.read(REG_READ0, first_data, first_response, first_response_cycle, first_accept,
+                    aborted, 1);
+      5:
+      env.host.write(REG_STAGE0 + 12'(4 * $urandom_range(0, 7)), first_write, 4'hF, first_response,
+                     first_response_cycle, first_accept, aborted, 1);
       default:
       env.host.write(REG_GLOBAL_DEFAULT, first_write, 4'hF, first_response, first_response_cycle,
                      first_accept, aborted, 1);
@@ -1533,19 +1615,20 @@ virtual class jt_acl_reset_base extends jt_acl_limit_base;
   // An in-range key of the first cycle gets the global default, which is its reset value unless
   // the access writes it in time for the key's result.
   task reset_with_first_cycle(int cycles, bit range_key);
-    tb_key_t key = random_key(range_key ? $urandom_range(build.num_lists, 255) : $urandom_range(
-                              0, 1));
+    tb_key_t key = random_key(
+        range_key ? $urandom_range(build.num_lists, 255) : $urandom_range(0, 1)
+    );
     jt_acl_limit_probe probe = miss_probe(key, 0, range_key, "key in the first cycle after reset");
     bit [31:0] expected;
     int fillers[$] = source.filler_lists;
-    first_kind = $urandom_range(0, 6);
+    first_kind  = $urandom_range(0, 6);
     first_write = $urandom;
-    first_done = 0;
+    first_done  = 0;
     source.queue.delete();
     source.release_probe = probe;
 
     // In-range fillers until the access is answered, so that it can read an exact count.
-    source.filler_lists = '{0, 1};
+    source.filler_lists  = '{0, 1};
     fork
       begin
         @(env.released);
@@ -1560,11 +1643,15 @@ virtual class jt_acl_reset_base extends jt_acl_limit_base;
       repeat (latency) begin
         @(posedge env.vif.clk);
         if (env.vif.down_valid !== 1'b0)
-          env.fail($sformatf("result valid %b in cycle %0d, %0d cycles after a reset", env.vif.down_valid,
-                             env.vif.cycle, env.vif.cycle - env.release_cycle));
+          env.fail($sformatf(
+                   "result valid %b in cycle %0d, %0d cycles after a reset",
+                   env.vif.down_valid,
+                   env.vif.cycle,
+                   env.vif.cycle - env.release_cycle
+                   ));
       end
     join_none
-    spill_valid = '{0, 0};
+    spill_valid  = '{0, 0};
     global_value = 0;
     wait (first_done);
     source.filler_lists = fillers;
@@ -1579,11 +1666,20 @@ virtual class jt_acl_reset_base extends jt_acl_limit_base;
       default: expected = 0;
     endcase
     if (first_accept != env.release_cycle + 1)
-      env.fail($sformatf("access %0d offered in cycle %0d, the first after reset, taken in cycle %0d",
-                         first_kind, env.release_cycle, first_accept));
+      env.fail($sformatf(
+               "access %0d offered in cycle %0d, the first after reset, taken in cycle %0d",
+               first_kind,
+               env.release_cycle,
+               first_accept
+               ));
     if (first_response != 2'b00 || (first_kind <= 4 && first_data != expected))
-      env.fail($sformatf("access %0d in the first cycle after reset answered %b with 0x%08h, expected 0x%08h",
-                         first_kind, first_response, first_data, expected));
+      env.fail($sformatf(
+               "access %0d in the first cycle after reset answered %b with 0x%08h, expected 0x%08h",
+               first_kind,
+               first_response,
+               first_data,
+               expected
+               ));
   endtask
 endclass
 
@@ -1644,12 +1740,12 @@ class jt_acl_reset_mid_test extends jt_acl_reset_base;
       root[122] = 0;
       expect_entry(TABLE_ROOT, list, root, {what, ", root entry"});
       expect_entry(TABLE_SPILL, spill_of[list], 0, {what, ", spill valid bit"}, 1);
-      expect_entry(TABLE_BUCKET, bucket_index(rows[list], 2), any_rules[list],
-                   {what, ", bucket way"});
+      expect_entry(TABLE_BUCKET, bucket_index(rows[list], 2), any_rules[list], {what, ", bucket way"
+                   });
       for (int level = 1; level <= build.levels; level++)
       expect_entry(level, entries[list], 256'(level_words[list][level]), {what, ", level entry"});
-      expect_entry(TABLE_RESULT, id_any[list], 256'(result_words[id_any[list]]),
-                   {what, ", result word"});
+      expect_entry(TABLE_RESULT, id_any[list], 256'(result_words[id_any[list]]), {
+                   what, ", result word"});
     end
   endtask
 
@@ -1662,8 +1758,15 @@ class jt_acl_reset_mid_test extends jt_acl_reset_base;
     env.read_entry(target, index, data, slverr);
     is_new = ((data ^ new_value) & mask) == 0;
     if (slverr || (!is_new && ((data ^ old_value) & mask) != 0))
-      env.fail($sformatf("%s: table %0d index %0d read 0x%064h, neither the old 0x%064h nor the new 0x%064h",
-                         what, target, index, data & mask, old_value & mask, new_value & mask));
+      env.fail($sformatf(
+               "%s: table %0d index %0d read 0x%064h, neither the old 0x%064h nor the new 0x%064h",
+               what,
+               target,
+               index,
+               data & mask,
+               old_value & mask,
+               new_value & mask
+               ));
   endtask
 
   virtual task run();
@@ -1708,102 +1811,106 @@ class jt_acl_reset_mid_test extends jt_acl_reset_base;
     foreach (targets[t]) begin
       string sides = "";
       for (int offset = -2; offset <= latency + 3; offset++) begin
-      int target = targets[t];
-      int index;
-      bit [ENTRY_BITS-1:0] old_value;
-      bit [ENTRY_BITS-1:0] new_value;
-      bit is_new;
-      jt_acl_command_record record;
-      case (target)
-        TABLE_RESULT: begin
-          index = id_any[0];
-          old_value = 256'(result_words[index]);
-          new_value = 256'(~result_words[index]);
-        end
-        TABLE_BUCKET: begin
-          index = bucket_index(rows[0], 2);
-          old_value = any_rules[0];
-          new_value = pack_rule(catch_all(80, id_tcp[0]));
-        end
-        TABLE_ROOT: begin
-          index = 0;
-          old_value = roots[0];
-          new_value = root_word(roots[0][73:0], ~roots[0][89:74], 32'hFFFF_FFFF, 1);
-        end
-        TABLE_SPILL: begin
-          index = spill_of[0];
-          old_value = pack_rule(protocol_rule(17, 5, id_spill[0]));
-          new_value = pack_rule(protocol_rule(6, 5, id_spill[0]));
-        end
-        default: begin
-          index = entries[0];
-          old_value = 256'(level_words[0][target]);
-          new_value = 256'(leaf_word(rows[1], 15));
-        end
-      endcase
+        int target = targets[t];
+        int index;
+        bit [ENTRY_BITS-1:0] old_value;
+        bit [ENTRY_BITS-1:0] new_value;
+        bit is_new;
+        jt_acl_command_record record;
+        case (target)
+          TABLE_RESULT: begin
+            index = id_any[0];
+            old_value = 256'(result_words[index]);
+            new_value = 256'(~result_words[index]);
+          end
+          TABLE_BUCKET: begin
+            index = bucket_index(rows[0], 2);
+            old_value = any_rules[0];
+            new_value = pack_rule(catch_all(80, id_tcp[0]));
+          end
+          TABLE_ROOT: begin
+            index = 0;
+            old_value = roots[0];
+            new_value = root_word(roots[0][73:0], ~roots[0][89:74], 32'hFFFF_FFFF, 1);
+          end
+          TABLE_SPILL: begin
+            index = spill_of[0];
+            old_value = pack_rule(protocol_rule(17, 5, id_spill[0]));
+            new_value = pack_rule(protocol_rule(6, 5, id_spill[0]));
+          end
+          default: begin
+            index = entries[0];
+            old_value = 256'(level_words[0][target]);
+            new_value = 256'(leaf_word(rows[1], 15));
+          end
+        endcase
 
-      // The entry holds old_value in full before the command.
-      env.write_entry(target, index, old_value);
-      settle();
-      env.wait_cycles(latency + 8);
-
-      // Keys in every slot keep the command waiting when the reset comes before its slot.
-      if (offset < 0) begin
-        env.valid_percent = 100;
-        env.idle_every = 1 << 30;
-      end
-      env.write_entry(target, index, new_value);
-      record = env.current;
-      if (offset < 0) begin
-        env.wait_cycles(-offset);
-        require(record.slot < 0, "the command took a slot before its reset");
-      end else
-        while (record.slot < 0 || env.slot_count < record.slot + offset) @(posedge env.vif.clk);
-      reset_with_first_cycle($urandom_range(1, 3), $urandom_range(0, 1));
-
-      // The table model applies a write at its slot, so once the slot is taken only the bits
-      // the write changes are made unknown again here, as the write may not have happened.
-      if (record.slot >= 0) env.model.blur(target, index, old_value);
-      env.valid_percent = 90;
-      env.idle_every = 16;
-      expect_register(REG_STATUS, 0, "STATUS after a reset in mid-command");
-      if (target == TABLE_SPILL)
-        expect_entry(target, index, 0, "spill valid bit after a reset in mid-command", 1);
-      else begin
-        if (target == TABLE_ROOT) begin
-          old_value[122] = 0;
-          new_value[122] = 0;
-        end
-        check_whole(target, index, old_value, new_value,
-                    $sformatf("write reset %0d unheld cycles after its slot", offset), is_new);
-        cut++;
-        if (is_new) written++;
-        sides = {sides, is_new ? "n" : "o"};
-      end
-
-      // A result word is checked by lookups too, before the tables are restored.
-      enable_lists();
-      if (target == TABLE_RESULT) begin
-        result_words[index] = is_new ? new_value[15:0] : old_value[15:0];
+        // The entry holds old_value in full before the command.
+        env.write_entry(target, index, old_value);
         settle();
-        probe_lists(12, 1, "after a reset in mid-command");
+        env.wait_cycles(latency + 8);
+
+        // Keys in every slot keep the command waiting when the reset comes before its slot.
+        if (offset < 0) begin
+          env.valid_percent = 100;
+          env.idle_every = 1 << 30;
+        end
+        env.write_entry(target, index, new_value);
+        record = env.current;
+        if (offset < 0) begin
+          env.wait_cycles(-offset);
+          require(record.slot < 0, "the command took a slot before its reset");
+        end else
+          while (record.slot < 0 || env.slot_count < record.slot + offset) @(posedge env.vif.clk);
+        reset_with_first_cycle($urandom_range(1, 3), $urandom_range(0, 1));
+
+        // The table model applies a write at its slot, so once the slot is taken only the bits
+        // the write changes are made unknown again here, as the write may not have happened.
+        if (record.slot >= 0) env.model.blur(target, index, old_value);
+        env.valid_percent = 90;
+        env.idle_every = 16;
+        expect_register(REG_STATUS, 0, "STATUS after a reset in mid-command");
+        if (target == TABLE_SPILL)
+          expect_entry(target, index, 0, "spill valid bit after a reset in mid-command", 1);
+        else begin
+          if (target == TABLE_ROOT) begin
+            old_value[122] = 0;
+            new_value[122] = 0;
+          end
+          check_whole(target, index, old_value, new_value, $sformatf(
+                      "write reset %0d unheld cycles after its slot", offset), is_new);
+          cut++;
+          if (is_new) written++;
+          sides = {sides, is_new ? "n" : "o"};
+        end
+
+        // A result word is checked by lookups too, before the tables are restored.
+        enable_lists();
+        if (target == TABLE_RESULT) begin
+          result_words[index] = is_new ? new_value[15:0] : old_value[15:0];
+          settle();
+          probe_lists(12, 1, "after a reset in mid-command");
+          wait_sent();
+          result_words[index] = old_value[15:0];
+        end
+        env.write_entry(target, index, old_value);
+        write_spill();
+        enable_lists();
+        settle();
+        probe_lists(8, 1, "restored after a reset in mid-command");
         wait_sent();
-        result_words[index] = old_value[15:0];
-      end
-      env.write_entry(target, index, old_value);
-      write_spill();
-      enable_lists();
-      settle();
-      probe_lists(8, 1, "restored after a reset in mid-command");
-      wait_sent();
       end
       if (sides != "")
-        $display("%s: table %0d, resets from 2 cycles before the slot on left the entry %s (o old, n new)",
-                 env.test_name, targets[t], sides);
+        $display(
+            "%s: table %0d after resets from two before the slot on: %s (o old, n new)",
+            env.test_name,
+            targets[t],
+            sides
+        );
     end
     finish();
-    $display("%s: %0d resets, %0d cut-short writes read back, %0d of them written",
-             env.test_name, resets_done, cut, written);
+    $display("%s: %0d resets, %0d cut-short writes read back, %0d of them written", env.test_name,
+             resets_done, cut, written);
     require(written > 0 && written < cut, "every cut-short write took the same side");
   endtask
 endclass
