@@ -10,6 +10,7 @@ class jt_acl_command_record;
   longint done_cycle = -1;  // acceptance of the next command
   longint clear_seen = -1;  // first sample that showed CMD_BUSY clear
   tb_entry_t read_entry;  // what a read command finds, from its slot on
+  tb_entry_t old_entry;   // what a write command replaces, from its slot on
 endclass
 
 class jt_acl_env;
@@ -267,6 +268,9 @@ class jt_acl_env;
     if (current != null && current.clear_seen < 0 && !current.command.read) begin
       bit surely_done = current.slot >= 0 && slot_count - current.slot > busy_bound;
       if (!surely_done) begin
+        // A write that took its slot is already in the model, so the entry
+        // is blurred against what it replaced.
+        if (current.slot >= 0) model.put(current.command.target, current.command.index, current.old_entry);
         model.blur(current.command.target, current.command.index, current.command.data);
         cut_command = current;
       end
@@ -372,6 +376,7 @@ class jt_acl_env;
     tb_entry_t entry;
     current.slot = slot_count;
     current.slot_cycle = cycle;
+    if (!current.command.read) current.old_entry = model.get(current.command.target, current.command.index);
     if (slot_count - current.accept_slot > longest_command_wait)
       longest_command_wait = slot_count - current.accept_slot;
     entry = sb.command_slotted(current.command, slot_count);
