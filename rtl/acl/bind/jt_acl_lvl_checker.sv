@@ -117,8 +117,8 @@ module jt_acl_lvl_checker
 
   a_hold_keeps_outputs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_r |-> lvl_down_slot == down_slot_r && lvl_down_walk == down_walk_r &&
-      lvl_spl_mask == spill_mask_r);
+      held_r |-> lvl_down_slot === down_slot_r && lvl_down_walk === down_walk_r &&
+      lvl_spl_mask === spill_mask_r);
 
   // MEMORY ACCESS
   a_read_cause :

@@ -191,7 +191,7 @@ module jt_acl_res_checker
 
   a_output_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_down_valid && res_down_result.hit |-> res_down_result.result == word_out)
+    res_down_valid && res_down_result.hit |-> res_down_result.result === word_out)
   else $error("hit result is not the result memory word");
 
   // verilator lint_on SYNCASYNCNET
