@@ -11,7 +11,9 @@ module fakeram7_2048x39 (
   reg [38:0] memory[0:2047];
   integer row;
 
-  // A write leaves rd_out alone. An unknown control or address spoils what
+  // A write leaves rd_out alone, and so does a cycle without ce_in: the RAM
+  // wrappers take the read word at the next unheld edge, which a hold can put
+  // several cycles after the read. An unknown control or address spoils what
   // the access could have touched, and only a possible write touches the
   // array.
   always @(posedge clk) begin
