@@ -521,6 +521,33 @@ registers. A read of ``STATUS`` that shows ``CMD_BUSY`` clear after a read
 command therefore always finds the command's data in ``READ0`` to ``READ7``.
 Reading back an entry that was never written returns unknown data.
 
+A command that takes its slot in cycle g completes at its k-th unheld edge
+after cycle g, with k from the table below and L = ``LEVELS``. With no hold,
+``CMD_BUSY`` is therefore clear from cycle g + k + 1, and a command write
+that waited for it is accepted at the edge after that completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - k for a write
+     - k for a read
+   * - root
+     - 1
+     - 4
+   * - level n
+     - 4n + 1
+     - 4n + 4
+   * - spill
+     - 5
+     - 5
+   * - bucket
+     - 4L + 5
+     - 4L + 8
+   * - result
+     - 4L + 11
+     - 4L + 14
+
 Reset
 -----
 

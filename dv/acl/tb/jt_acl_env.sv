@@ -74,6 +74,8 @@ class jt_acl_env;
   jt_acl_command_record previous;
   bit command_lock;
   int unsigned busy_bound;
+  localparam int SLOT_RING = 256;
+  longint slot_ring[SLOT_RING];  // unheld cycles before each recent cycle
 
   // HOST PORT MONITOR
   bit monitor_aw;
@@ -255,6 +257,7 @@ class jt_acl_env;
       end
 
       // HOST PORT
+      slot_ring[cycle%SLOT_RING] = slot_count;
       monitor_host();
 
       // RESULT PORTS AND INPUTS
@@ -556,9 +559,20 @@ class jt_acl_env;
                    readback_phase == 0 ? "" : " or the entry before"));
   endfunction
 
-  // STATUS of the cycle before: pending until the command's slot, busy from acceptance until
-  // it completes. No completion time is promised, so CMD_BUSY may clear at any point after the
-  // slot, but must stay clear once seen clear and be clear busy_bound unheld cycles after it.
+  // Unheld edges from a command's slot to its completion, by the specification's table
+  function int completion_edges(tb_command_t command);
+    int levels = build.levels;
+    case (command.target)
+      TABLE_ROOT: return command.read ? 4 : 1;
+      1, 2, 3, 4: return command.read ? 4 * command.target + 4 : 4 * command.target + 1;
+      TABLE_SPILL: return 5;
+      TABLE_BUCKET: return command.read ? 4 * levels + 8 : 4 * levels + 5;
+      default: return command.read ? 4 * levels + 14 : 4 * levels + 11;
+    endcase
+  endfunction
+
+  // STATUS of the cycle before: pending up to the command's slot cycle, busy from acceptance
+  // until the edge that completes the command, counted in unheld edges after its slot.
   function void check_status(logic [31:0] data);
     longint sample = cycle - 1;
     jt_acl_command_record record = current;
@@ -572,12 +586,11 @@ class jt_acl_env;
       if (data[1:0] !== 2'b00) fail($sformatf("STATUS 0x%08h with no command", data));
       return;
     end
-    pending_must = record.slot < 0 || sample < record.slot_cycle;
-    pending_may = pending_must || sample == record.slot_cycle;
-    busy_must = record.slot < 0 || sample <= record.slot_cycle;
-    busy_may = busy_must || ((record.clear_seen < 0 || sample < record.clear_seen) &&
-                             (record.done_cycle < 0 || sample < record.done_cycle) &&
-                             slot_count - record.slot <= busy_bound);
+    pending_must = record.slot < 0 || sample <= record.slot_cycle;
+    pending_may = pending_must;
+    busy_must = record.slot < 0 || sample <= record.slot_cycle ||
+        slot_ring[sample%SLOT_RING] <= record.slot + completion_edges(record.command);
+    busy_may = busy_must;
     if (data[1] !== pending_must && !(pending_may && data[1] === 1'b1))
       fail($sformatf("STATUS CMD_PENDING %b in cycle %0d, command accepted in cycle %0d, slot in cycle %0d",
                      data[1], sample, record.accept_cycle, record.slot_cycle));
