@@ -283,3 +283,137 @@ Changes to the shaper plan
   leave the entry far ahead of the next wake. The specification allows one
   calendar span more lateness until that entry comes up, rather than a second
   entry or list surgery.
+
+ACL lookup
+----------
+
+The ACL plan was reviewed the same way, by one reviewer who had no part in it,
+hunting faults in ordinary operation, at limits, errors and mode changes, and
+against the budgets. Once the RTL was integrated, a second reviewer who had
+not worked on it read it against the specification and ran a random bench of
+its own against all three builds and four other parameter sets (A6 to A8).
+Test names are those of ``dv/acl/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - The adds and deletes of one edit had no order between them. The list
+       {R (priority 10, ID 5), B (20, ID 7)} becomes {S (15, ID 5), B} and key
+       K matches all three. With the ID reused, firmware invalidates R, writes
+       result 5 and then S, and K returns B in between, neither the old best
+       (R) nor the new one (S). A single delete fails too when the deleted
+       rule shadows a narrower one that is not yet in the bucket.
+     - high
+     - One order for every edit, stated in the specification's Programming
+       section: result words of new IDs, adds best first (copies of surviving
+       rules that become a best match included), removes worst first. A freed
+       ID is reused only in a later edit. A cut makes live the visible sets of
+       its point in the order.
+     - ``edit_exhaustive`` (every kind of edit on small cases, every key
+       checked after every write), ``edit_random`` (edits under full traffic,
+       old or new best and one change per key)
+   * - A2
+     - A whole-list swap was not a single cut when the spill changed, because
+       spill entries named their list. Writing the new spill rule before the
+       root gives a key of the old list the new spill rule, and the other
+       order gives a key of the new list the old default.
+     - high
+     - The root entry carries the list's spill mask, so one root write
+       switches the tree, the default, the spill set and the enable together.
+     - ``swap_spill``
+   * - A3
+     - Stale ways of a reused bucket row took part in the match. A freed row
+       of eight valid rules of list 3 is reused by a list 7 leaf with three
+       ways written, and a list 7 key matches one of list 3's stale rules.
+       After power-up random valid bits do the same.
+     - high
+     - A leaf carries a way mask, and only valid ways in the mask match.
+       Firmware writes every way in the mask before the leaf goes live.
+     - ``row_reuse``, ``bucket_cases`` (empty way mask, mask bits beyond the
+       build's ways), ``four_state`` (unwritten memories)
+   * - A4
+     - The global default result had no reset value, so the first keys after
+       reset, whose lists are all disabled, got an unknown result.
+     - medium
+     - ``GLOBAL_DEFAULT`` resets to zero, stated in the register table.
+     - ``first_cycle`` (a key in the first cycle after reset, also from a
+       four-state start), ``four_state``. No gate-level run of the ACL exists
+       yet.
+   * - A5
+     - Readback data could arrive after status showed the command done: with
+       the hold raised between the home stage and the capture, firmware saw
+       the command complete and read the previous data.
+     - medium
+     - A read stays in flight until its data is in the readback registers.
+       The specification states the completion edge of every command.
+     - ``hold_flight`` (the hold in every cycle from the slot to the capture,
+       STATUS and READ0 to READ7 read back to back), the exact ``STATUS``
+       check of the testbench in every test
+   * - A6
+     - The RAM wrappers take a macro's read word at the next unheld edge,
+       which a hold can put several cycles after the read, while the macro
+       is not enabled. The platform's own macro model drives its output
+       unknown in every cycle without enable, and with it the reduced build
+       gave 8,966 wrong results in a bench with holds.
+     - medium
+     - The project's macro model keeps the read word while the macro is not
+       enabled, and the model and the microarchitecture notes state that the
+       wrappers rely on it. A macro without that property needs a capture
+       register in the wrapper, which the known issues list.
+     - ``holds``, ``hold_flight`` and ``random`` on the reduced and reference
+       builds, where the memories are macros
+   * - A7
+     - The bound checkers compared held outputs and readback words with
+       ``==``, so an unknown word from an unwritten entry, held unchanged,
+       fired an assertion in a four-state start.
+     - low
+     - The compares take unknown bits as they are (``===``).
+     - ``four_state``, ``first_cycle`` and ``reset_mid`` with a four-state
+       start
+   * - A8
+     - The specification gave no completion time, so a command write that
+       waited for ``CMD_BUSY`` could be answered arbitrarily late and still
+       pass.
+     - low
+     - The Completion section gives the edge at which each command
+       completes, and the testbench checks ``CMD_PENDING`` and ``CMD_BUSY``
+       against it in every ``STATUS`` read.
+     - ``commands``, ``hold_flight``
+
+Cases the plan's reviewer worked through and found sound: a lookup and a
+command one slot apart on the same entry at every home stage, with and without
+holds; reuse of an entry, row or rule ID right after a cut without draining;
+adds alone best first and deletes alone worst first; a move from the spill to
+a bucket, adding before removing; single cuts for an action change, a leaf
+split with its children written first, and enabling or disabling a list; the
+31-stage latency; the bit gather with the 12-bit add in one stage; best of
+eight in two stages and best of 32 in three; entry widths within the 256-bit
+staging; the macro count; command entry within 1,024 unheld cycles plus the
+previous command's flight.
+
+The RTL reviewer found sound, each also run in its bench: ordering at every
+home stage and slot distance with holds up to 80%, one write and one
+completion per command, a command write while another is in flight, the
+SLVERR answers, the command slot rule, the gather's bit order, counts above
+eight, positions beyond the key and the modulo wrap, mask bits and rule IDs
+beyond the build's sizes, ties, the error count's clear, the global default's
+timing, reset in mid-traffic and mid-command, and known results of disabled
+and out-of-range lists from a four-state start.
+
+Changes to the ACL plan
+-----------------------
+
+- The root is read in S0 rather than S1, so the latency is 4 x ``LEVELS`` +
+  15 unheld cycles: 31 in the reference build, as the plan's reviewer
+  counted.
+- The list enable is bit 122 of the root entry, written with it, so enabling
+  or disabling a list is one root write.
+- A command write while another is in flight waits for it, as the plan says,
+  while a command refused with SLVERR is answered at once.
