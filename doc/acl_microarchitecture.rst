@@ -96,6 +96,14 @@ A command's completion is signalled in the unheld cycle in which its unit
 writes the table or captures the read data. The registers clear
 ``CMD_BUSY`` at that edge.
 
+Memories over 4,096 bits are built from fakeram7_2048x39 macros by
+``jt_ram_1rw``, smaller ones from flops. The wrapper reads a macro at one
+edge and takes its output at the next unheld edge, so a hold in between
+leaves the macro without enable for a few cycles. We rely on the macro
+keeping its read word over those cycles, as our simulation model does. At the
+reference build the ACL uses 80 macros: four for the root, sixteen for the
+levels, 56 for the bucket ways and four for the result table.
+
 Units and interfaces
 --------------------
 
