@@ -32,21 +32,6 @@ class jt_acl_image;
     reset();
   endfunction
 
-  function jt_acl_image copy();
-    jt_acl_image other = new(build);
-    other.roots = roots;
-    other.root_written = root_written;
-    other.levels = levels;
-    other.level_written = level_written;
-    other.ways = ways;
-    other.way_written = way_written;
-    other.spill = spill;
-    other.spill_written = spill_written;
-    other.results = results;
-    other.result_written = result_written;
-    return other;
-  endfunction
-
   // Reset clears the list enables and the spill valid bits and keeps the memories
   function void reset();
     foreach (roots[list]) roots[list].enable = 0;
@@ -58,7 +43,8 @@ class jt_acl_image;
     if (command.read) return;
     case (command.target)
       TABLE_ROOT: begin
-        if (index >= build.num_lists) fault = $sformatf("root write beyond the table at %0d", index);
+        if (index >= build.num_lists)
+          fault = $sformatf("root write beyond the table at %0d", index);
         else begin
           roots[index] = unpack_root(command.data);
           root_written[index] = 1;
@@ -83,7 +69,8 @@ class jt_acl_image;
         end
       end
       TABLE_RESULT: begin
-        if (index >= build.rule_ids) fault = $sformatf("result write beyond the table at %0d", index);
+        if (index >= build.rule_ids)
+          fault = $sformatf("result write beyond the table at %0d", index);
         else begin
           results[index] = command.data[15:0];
           result_written[index] = 1;
@@ -125,7 +112,8 @@ class jt_acl_image;
     end
     root = roots[key.list];
     if (!root.enable) return result;
-    if (!root_written[key.list]) fault = $sformatf("list %0d enabled with no root written", key.list);
+    if (!root_written[key.list])
+      fault = $sformatf("list %0d enabled with no root written", key.list);
 
     // TREE WALK
     node = unpack_node(root.node_word);
@@ -332,6 +320,9 @@ class jt_acl_firmware;
   int preferred_row = -1;
   int prune_limit = 256;
   int upper_bits = 5;  // most cut bits of a node above the last level
+  int copied_spill = 3;  // copies in a tree with room everywhere that earn a rule the spill
+  bit sizing;  // builds only count copies and take no room
+  int copies_of[int];
 
   // EDIT UNDER WAY
   jt_acl_edit edit;
@@ -420,7 +411,9 @@ class jt_acl_firmware;
 
   // ALLOCATION
   function int alloc_block(int level_index, int order);
-    int base = blocks[level_index].alloc(order);
+    int base;
+    if (sizing) return 0;
+    base = blocks[level_index].alloc(order);
     if (base >= 0) note(JOURNAL_BLOCK, level_index, base, order);
     return base;
   endfunction
@@ -431,6 +424,10 @@ class jt_acl_firmware;
     int chosen_free = 99;
     taken = 0;
     if (count == 0) return -1;
+    if (sizing) begin
+      taken = 8'((1 << count) - 1);
+      return 0;
+    end
     if (preferred_row >= 0 && preferred_row < build.rows &&
         $countones(row_free[preferred_row]) >= count)
       chosen = preferred_row;
@@ -568,9 +565,10 @@ class jt_acl_firmware;
   endfunction
 
   function jt_acl_edit refuse(string reason);
+    string key = {edit.kind, " (", reason, ")"};
     undo(0);
-    if (refused.exists(edit.kind)) refused[edit.kind]++;
-    else refused[edit.kind] = 1;
+    if (refused.exists(key)) refused[key]++;
+    else refused[key] = 1;
     failure = reason;
     edit = null;
     return null;
@@ -628,7 +626,8 @@ class jt_acl_firmware;
     pool_care_value.delete();
     foreach (first.rules[i]) pool.push_back(first.rules[i]);
     if (second != null)
-      foreach (second.rules[i]) if (first.find(second.rules[i].rule_id) < 0) pool.push_back(second.rules[i]);
+      foreach (second.rules[i])
+      if (first.find(second.rules[i].rule_id) < 0) pool.push_back(second.rules[i]);
     pool.sort(rule) with ({rule.rule_priority, rule.rule_id});
     foreach (pool[i]) begin
       pool_of[pool[i].rule_id] = i;
@@ -637,10 +636,12 @@ class jt_acl_firmware;
     end
   endfunction
 
-  function void pool_positions(jt_acl_rule_list rules, bit spilled[bit [12:0]], output int positions[$]);
+  function void pool_positions(jt_acl_rule_list rules, bit spilled[bit [12:0]],
+                              output int positions[$]);
     positions.delete();
     foreach (rules.rules[i])
-    if (!spilled.exists(rules.rules[i].rule_id)) positions.push_back(pool_of[rules.rules[i].rule_id]);
+    if (!spilled.exists(rules.rules[i].rule_id))
+      positions.push_back(pool_of[rules.rules[i].rule_id]);
     positions.sort();
   endfunction
 
@@ -668,7 +669,8 @@ class jt_acl_firmware;
     int j = 0;
     merged.delete();
     while (i < first.size() || j < second.size()) begin
-      if (j >= second.size() || (i < first.size() && first[i] < second[j])) merged.push_back(first[i++]);
+      if (j >= second.size() || (i < first.size() && first[i] < second[j]))
+        merged.push_back(first[i++]);
       else if (i >= first.size() || second[j] < first[i]) merged.push_back(second[j++]);
       else begin
         merged.push_back(first[i++]);
@@ -691,8 +693,9 @@ class jt_acl_firmware;
   endfunction
 
   // CUT BITS
-  // Greedy choice: each bit taken is the one that leaves the least overflow past a bucket, then
-  // the smallest largest child, then the fewest copies. It stops once every child fits.
+  // Greedy choice: each bit taken is the one with the least cost, twice its largest child plus
+  // the copies it makes, so that a bit that halves the rules beats one that copies them all.
+  // It stops once every child fits, or when no bit shrinks the largest child or the overflow.
   function void choose_bits(bit [KEY_BITS-1:0] mask, bit [KEY_BITS-1:0] value, int members[$],
                             int depth, output int chosen[$]);
     int max_bits = 8;
@@ -700,7 +703,7 @@ class jt_acl_firmware;
     int pair_group[$];
     bit [KEY_BITS-1:0] group_mask[$];
     bit [KEY_BITS-1:0] group_value[$];
-    int largest_block = blocks[depth].largest_free();
+    int largest_block = sizing ? 8 : blocks[depth].largest_free();
     int needed = 0;
     chosen.delete();
     while ((build.ways << needed) < members.size()) needed++;
@@ -743,7 +746,9 @@ class jt_acl_firmware;
           int g = pair_group[k];
           bit meets_zero;
           bit meets_one;
-          if (port) split_port(pool[rule], candidate, group_mask[g], group_value[g], meets_zero, meets_one);
+          if (port)
+            split_port(pool[rule], candidate, group_mask[g], group_value[g], meets_zero,
+                       meets_one);
           else begin
             meets_zero = !pool_care_mask[rule][candidate] || !pool_care_value[rule][candidate];
             meets_one = !pool_care_mask[rule][candidate] || pool_care_value[rule][candidate];
@@ -758,15 +763,16 @@ class jt_acl_firmware;
           if (ones[g] > largest) largest = ones[g];
           total += zeros[g] + ones[g];
         end
-        if (best_bit < 0 || excess < best_excess || (excess == best_excess && largest < best_max) ||
-            (excess == best_excess && largest == best_max && total < best_total)) begin
+        if (largest >= current_max && excess >= current_excess) continue;
+        if (best_bit < 0 || 2 * largest + total < 2 * best_max + best_total ||
+            (2 * largest + total == 2 * best_max + best_total && excess < best_excess)) begin
           best_bit = candidate;
           best_excess = excess;
           best_max = largest;
           best_total = total;
         end
       end
-      if (best_bit < 0 || !(best_excess < current_excess || best_max < current_max)) break;
+      if (best_bit < 0) break;
 
       // SPLIT THE GROUPS
       begin
@@ -847,12 +853,17 @@ class jt_acl_firmware;
     if (both.size() == 0) return node;
 
     // LEAF
-    if (both.size() <= build.ways) begin
+    // A sizing build makes a leaf of whatever it cannot cut, so that every rule is counted.
+    if (both.size() <= build.ways || (sizing && depth >= build.levels)) begin
       bit [7:0] taken;
       node.row = alloc_ways(both.size(), taken);
       if (node.row < 0) begin
         failure = "bucket rows";
         return null;
+      end
+      if (sizing) begin
+        foreach (both[i]) copies_of[both[i]]++;
+        return node;
       end
       node.kind = KIND_LEAF;
       foreach (placed[i])
@@ -883,8 +894,12 @@ class jt_acl_firmware;
       if (base >= 0) break;
       void'(chosen.pop_back());
     end
+    if (chosen.size() == 0 && sizing) begin
+      foreach (both[i]) copies_of[both[i]]++;
+      return node;
+    end
     if (chosen.size() == 0) begin
-      failure = blocks[depth].largest_free() < 0 ? "level entries" : "no cut bit";
+      failure = blocks[depth].largest_free() < 1 ? "level entries" : "no cut bit";
       failure_ids.delete();
       foreach (both[i]) failure_ids.push_back(pool[both[i]].rule_id);
       return null;
@@ -904,9 +919,11 @@ class jt_acl_firmware;
         child_value[chosen[i]] = child[i];
       end
       foreach (placed[i])
-      if (jt_acl_region::meets(pool[placed[i]], child_mask, child_value)) child_fill.push_back(placed[i]);
+      if (jt_acl_region::meets(pool[placed[i]], child_mask, child_value))
+        child_fill.push_back(placed[i]);
       foreach (later[i])
-      if (jt_acl_region::meets(pool[later[i]], child_mask, child_value)) child_extra.push_back(later[i]);
+      if (jt_acl_region::meets(pool[later[i]], child_mask, child_value))
+        child_extra.push_back(later[i]);
       built = build_tree(depth + 1, base + child, child_mask, child_value, child_fill, child_extra);
       if (built == null) return null;
       built.parent = node;
@@ -1245,15 +1262,33 @@ class jt_acl_firmware;
     int ordered[$];
     int planned_entry[bit [12:0]];
 
+    // SPILL CHOICE
+    // Spill rules the list keeps stay there. The rest of the quota goes to wildcard-heavy rules
+    // and to rules that a tree with room everywhere copies often, the most copied first and
+    // the least specific first among equals.
     spilled_ids(list, kept);
     foreach (target.rules[i])
     if (kept.exists(target.rules[i].rule_id)) spilled[target.rules[i].rule_id] = 1;
-    foreach (target.rules[i]) ordered.push_back(i);
-    ordered.sort(position) with (jt_acl_region::specificity(target.rules[position]));
-    foreach (ordered[k]) begin
-      tb_rule_t rule = target.rules[ordered[k]];
-      if (spilled.size() >= spill_quota) break;
-      if (wants_spill(rule)) spilled[rule.rule_id] = 1;
+    if (spilled.size() < spill_quota) begin
+      int tree[$];
+      int none[$];
+      make_pool(target, null);
+      pool_positions(target, spilled, tree);
+      sizing = 1;
+      copies_of.delete();
+      void'(build_tree(0, list, '0, '0, tree, none));
+      sizing = 0;
+      foreach (tree[i])
+      if ((copies_of.exists(tree[i]) && copies_of[tree[i]] >= copied_spill) ||
+          wants_spill(pool[tree[i]]))
+        ordered.push_back(tree[i]);
+      foreach (ordered[i]) if (!copies_of.exists(ordered[i])) copies_of[ordered[i]] = 0;
+      ordered.sort(position) with (jt_acl_region::specificity(pool[position]));
+      ordered.rsort(position) with (copies_of[position]);
+      foreach (ordered[i]) begin
+        if (spilled.size() >= spill_quota) break;
+        spilled[pool[ordered[i]].rule_id] = 1;
+      end
     end
 
     repeat (spill_quota + 1) begin
@@ -1494,7 +1529,8 @@ class jt_acl_firmware;
       int position;
       if (!root.spill_mask[entry]) continue;
       position = rules.find(rule.rule_id);
-      if (!rule.valid || position < 0 || !jt_acl_region::same_rule(rule, rules.rules[position])) begin
+      if (!rule.valid || position < 0 ||
+          !jt_acl_region::same_rule(rule, rules.rules[position])) begin
         error($sformatf("list %0d admits spill entry %0d, which holds no rule of the list", list,
                         entry));
         faults++;
@@ -1503,7 +1539,8 @@ class jt_acl_firmware;
     foreach (rules.rules[i]) begin
       bit [12:0] id = rules.rules[i].rule_id;
       if (!in_spill.exists(id)) tree.push_back(i);
-      if (!image.result_written[id%build.rule_ids] || image.results[id%build.rule_ids] != rules.actions[i]) begin
+      if (!image.result_written[id%build.rule_ids] ||
+          image.results[id%build.rule_ids] != rules.actions[i]) begin
         error($sformatf("list %0d rule ID %0d: result word 0x%04h in the image, 0x%04h meant", list,
                         id, image.results[id%build.rule_ids], rules.actions[i]));
         faults++;
@@ -1579,7 +1616,8 @@ class jt_acl_firmware;
       bit held = 0;
       foreach (bucket[b])
       if (bucket[b].rule_id == rule.rule_id ||
-          (rule_better(bucket[b], rule) && jt_acl_region::covers(bucket[b], rule, mask, value))) begin
+          (rule_better(bucket[b], rule) &&
+           jt_acl_region::covers(bucket[b], rule, mask, value))) begin
         held = 1;
         break;
       end
@@ -1595,15 +1633,15 @@ class jt_acl_firmware;
 
   // FIGURES
   function void tree_positions(int list, output int positions[$]);
-    jt_acl_tree_node stack[$];
+    jt_acl_tree_node pending[$];
     positions.delete();
-    stack.push_back(roots[list]);
-    while (stack.size() > 0) begin
-      jt_acl_tree_node node = stack.pop_back();
+    pending.push_back(roots[list]);
+    while (pending.size() > 0) begin
+      jt_acl_tree_node node = pending.pop_back();
       if (node.kind != KIND_NODE) continue;
       for (int i = 0; i < node.count; i++)
       if (!(node.positions[i] inside {positions})) positions.push_back(node.positions[i]);
-      foreach (node.children[i]) stack.push_back(node.children[i]);
+      foreach (node.children[i]) pending.push_back(node.children[i]);
     end
   endfunction
 
@@ -1617,15 +1655,15 @@ class jt_acl_firmware;
   endfunction
 
   function void measure(int list, output int leaves, output int copies, output int depth);
-    jt_acl_tree_node stack[$];
+    jt_acl_tree_node pending[$];
     leaves = 0;
     copies = 0;
     depth = 0;
-    stack.push_back(roots[list]);
-    while (stack.size() > 0) begin
-      jt_acl_tree_node node = stack.pop_back();
+    pending.push_back(roots[list]);
+    while (pending.size() > 0) begin
+      jt_acl_tree_node node = pending.pop_back();
       if (node.depth > depth) depth = node.depth;
-      if (node.kind == KIND_NODE) foreach (node.children[i]) stack.push_back(node.children[i]);
+      if (node.kind == KIND_NODE) foreach (node.children[i]) pending.push_back(node.children[i]);
       else if (node.kind == KIND_LEAF) begin
         leaves++;
         copies += $countones(node.way_mask);

@@ -68,7 +68,8 @@ class jt_acl_rule_list;
   endfunction
 
   function string difference(jt_acl_rule_list other);
-    if (enabled != other.enabled) return $sformatf("enable %0d against %0d", enabled, other.enabled);
+    if (enabled != other.enabled)
+      return $sformatf("enable %0d against %0d", enabled, other.enabled);
     if (default_result != other.default_result) return "default result";
     if (rules.size() != other.rules.size())
       return $sformatf("%0d rules against %0d", rules.size(), other.rules.size());
@@ -274,6 +275,10 @@ class jt_acl_rule_model extends jt_acl_observer;
     if (window.edit.cut >= 0 || (window.last_slot >= 0 && slot > window.last_slot)) begin
       bit later = window.edit.cut >= 0 ? (window.cut_slot >= 0 && slot > window.cut_slot) : 1;
       tb_result_t wanted = later ? new_result : old_result;
+      if (window.last_slot < 0 || slot < window.last_slot) begin
+        checked_in_window++;
+        if (later) new_in_window++;
+      end
       if (!same_result(result, wanted))
         error($sformatf("slot %0d %s, %s of list %0d, %s the cut: %s, expected %s", slot,
                         show_key(key), window.edit.kind, window.edit.list,

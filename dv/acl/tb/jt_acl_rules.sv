@@ -132,6 +132,8 @@ class jt_acl_rule_gen;
   int src_any_percent = 35;
   int dst_any_percent = 8;
   int wildcard_percent = 3;
+  int redundant_percent = 5;
+  int order_noise = 24;
   int priority_gap = 6;
 
   localparam bit [15:0] SERVICE_PORTS[32] = '{20, 21, 22, 23, 25, 53, 67, 69, 80, 110, 123, 137,
@@ -290,20 +292,46 @@ class jt_acl_rule_gen;
   endfunction
 
   // LISTS
-  // Priorities rise down the list with gaps, so that edits can insert between rules.
+  // As in an access list, specific rules tend to come first and broad ones last, with some
+  // disorder so that rules still shadow others. Priorities rise down the list with gaps, so
+  // that edits can insert between rules. A rule that an earlier rule covers entirely is
+  // dropped, but for a few, as a list carries few rules that can never match.
   function void make_list(int count, output tb_rule_t rules[$]);
     int unsigned next = $urandom_range(1, priority_gap);
     int unsigned gap = priority_gap;
     rules.delete();
     if (count * (gap + 1) / 2 > 60000) gap = 60000 * 2 / count - 1;
     if (gap < 1) gap = 1;
-    for (int i = 0; i < count; i++) begin
-      tb_rule_t rule = random_rule();
-      rule.rule_priority = 16'(next);
-      rules.push_back(rule);
-      next += $urandom_range(1, gap);
-      if (next > 16'hFFFF) next = 16'hFFFF;
+    while (rules.size() < count) begin
+      tb_rule_t drawn[$];
+      int order[$];
+      repeat (count - rules.size() + count / 8 + 1) drawn.push_back(random_rule());
+      foreach (drawn[i]) order.push_back(i);
+      order.rsort(i) with (weight(drawn[i]));
+      foreach (order[k]) begin
+        tb_rule_t rule = drawn[order[k]];
+        bit covered = 0;
+        if (rules.size() >= count) break;
+        foreach (rules[earlier])
+        if (jt_acl_region::covers(rules[earlier], rule, '0, '0)) begin
+          covered = 1;
+          break;
+        end
+        if (covered && $urandom_range(0, 99) >= redundant_percent) continue;
+        rule.rule_priority = 16'(next);
+        rules.push_back(rule);
+        next += $urandom_range(1, gap);
+        if (next > 16'hFFFF) next = 16'hFFFF;
+      end
     end
+  endfunction
+
+  // How early in a list a rule tends to sit
+  function int weight(tb_rule_t rule);
+    int value = jt_acl_region::specificity(rule) + $urandom_range(0, order_noise);
+    if (rule.dst_port_low == rule.dst_port_high) value += 16;
+    if (rule.protocol_mask != 0) value += 8;
+    return value;
   endfunction
 
   // A priority no rule of the list holds, or -1
@@ -391,7 +419,8 @@ class jt_acl_rule_gen;
     key.dst_addr = $urandom;
     if (networks.size() > 0 && $urandom_range(0, 1)) begin
       int pick = $urandom_range(0, networks.size() - 1);
-      key.dst_addr = networks[pick] | ($urandom & ~jt_acl_region::prefix_mask(network_lengths[pick]));
+      bit [31:0] mask = jt_acl_region::prefix_mask(network_lengths[pick]);
+      key.dst_addr = networks[pick] | ($urandom & ~mask);
     end
     key.src_port = 16'($urandom);
     key.dst_port = $urandom_range(0, 1) ? SERVICE_PORTS[$urandom_range(0, 31)]

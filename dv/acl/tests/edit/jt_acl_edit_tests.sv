@@ -83,10 +83,11 @@ class jt_acl_edit_key_source extends jt_acl_key_source;
     int row;
     if (key.list >= build.num_lists || !image.roots[key.list].enable) return 0;
     node = unpack_node(image.roots[key.list].node_word);
-    for (int level = 1; level <= build.levels && node.kind == KIND_NODE; level++)
-      node = unpack_node(image.levels[(level-1)*build.level_size+
-                                      (int'(node.base) + jt_acl_image::gather(node, key)) %
-                                      build.level_size]);
+    for (int level = 1; level <= build.levels && node.kind == KIND_NODE; level++) begin
+      int index = jt_acl_image::gather(node, key);
+      int address = (int'(node.base) + index) % build.level_size;
+      node = unpack_node(image.levels[(level-1)*build.level_size+address]);
+    end
     if (node.kind != KIND_LEAF) return 0;
     row = int'(node.row) % build.rows;
     for (int way = 0; way < build.ways; way++) begin
@@ -155,6 +156,7 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
   bit [15:0] global_default;
   int lists_used;
   int base_rules;
+  string traffic = "under full traffic";
   int done[string];
   longint edits;
   longint empty_edits;
@@ -204,6 +206,15 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
     end
   endtask
 
+  // A key in every unheld cycle but the idle slots, one in 1,024 unless told otherwise
+  function void full_traffic();
+    env.idle_on_demand = 0;
+    env.idle_every = plusarg("IDLE_EVERY", 1024);
+    env.hold_percent = plusarg("HOLD", 0);
+    traffic = $sformatf("under full traffic (an idle slot in %0d, holds starting in %0d%%)",
+                        env.idle_every, env.hold_percent);
+  endfunction
+
   // ONE EDIT
   // The image after the edit is checked against the new list, every write is replayed on a
   // copy of the image before it to check the order, and then the writes go to the device.
@@ -216,7 +227,8 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
     model.register(edit);
     foreach (edit.commands[i]) begin
       env.command(edit.commands[i], slverr);
-      if (slverr) env.fail($sformatf("%s edit of list %0d: write %0d refused", edit.kind, edit.list, i));
+      if (slverr)
+        env.fail($sformatf("%s edit of list %0d: write %0d refused", edit.kind, edit.list, i));
     end
     if (!counted) return;
     if (done.exists(edit.kind)) done[edit.kind]++;
@@ -370,7 +382,8 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
     if (roll < 80) return firmware.move_spill(list, rules.rules[pick].rule_id, 1);
     if (roll < 85) begin
       firmware.spilled_ids(list, spilled);
-      foreach (spilled[id]) if ($urandom_range(0, 1) || spilled.size() == 1) return firmware.move_spill(list, id, 0);
+      foreach (spilled[id])
+      if ($urandom_range(0, 1) || spilled.size() == 1) return firmware.move_spill(list, id, 0);
       return null;
     end
     if (roll < 88) begin
@@ -423,9 +436,10 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
     string kinds = "";
     string refused = "";
     foreach (done[kind]) kinds = {kinds, $sformatf(" %s %0d,", kind, done[kind])};
-    foreach (firmware.refused[kind]) refused = {refused, $sformatf(" %s %0d,", kind, firmware.refused[kind])};
-    $display("%s: %0d edits under traffic (%0d writes, %0d with no write):%s", name, edits, writes,
-             empty_edits, kinds);
+    foreach (firmware.refused[kind])
+      refused = {refused, $sformatf(" %s %0d,", kind, firmware.refused[kind])};
+    $display("%s: %0d edits %s, %0d writes, and %0d edits that needed no write; by kind:%s",
+             name, edits - empty_edits, traffic, writes, empty_edits, kinds);
     $display("%s: firmware refused%s %0d relocations, %0d leaf splits, %0d whole-list fallbacks, %0d rule IDs reused",
              name, refused, firmware.relocations, firmware.splits, firmware.fallbacks,
              firmware.id_reuses);
@@ -442,13 +456,11 @@ class jt_acl_edit_random_test extends jt_acl_edit_test;
   endfunction
 
   virtual task run();
-    int compact = env.build.rows * env.build.ways <= 64;
+    bit compact = env.build.rows * env.build.ways <= 64;
     int count = plusarg("EDITS", 300);
     setup(plusarg("LISTS", compact ? 3 : 6), plusarg("RULES", compact ? 5 : 40), compact ? 2 : 8);
     source.range_percent = 1;
-    env.idle_on_demand = 0;
-    env.idle_every = plusarg("IDLE_EVERY", 1024);
-    env.hold_percent = plusarg("HOLD", 0);
+    full_traffic();
     repeat (count) begin
       jt_acl_edit edit = null;
       int list = $urandom_range(0, lists_used - 1);
@@ -565,8 +577,8 @@ class jt_acl_edit_exhaustive_test extends jt_acl_edit_test;
       exact.expected.delete();
       foreach (keys[k]) begin
         tb_result_t seen = order_check(edit, c, keys[k], switched.exists(k));
-        if (!jt_acl_rule_model::same_result(seen, edit.old_list.expect_result(keys[k], global_default)))
-          switched[k] = 1;
+        tb_result_t old_result = edit.old_list.expect_result(keys[k], global_default);
+        if (!jt_acl_rule_model::same_result(seen, old_result)) switched[k] = 1;
         exact.expected[{keys[k].list, key_vector(keys[k])}] = seen;
       end
       exact.from_slot = env.slot_count;
@@ -642,6 +654,7 @@ class jt_acl_edit_exhaustive_test extends jt_acl_edit_test;
     firmware.name = {name, " firmware"};
     lists_used = 1;
     base_rules = most;
+    traffic = "with every key looked up after each write";
     source.lists.push_back(0);
     env.observers.push_back(model);
     env.observers.push_back(exact);
@@ -671,8 +684,10 @@ class jt_acl_edit_exhaustive_test extends jt_acl_edit_test;
     report();
     $display("%s: %0d exact results after single writes, %0d swaps that added and removed spill entries",
              name, exact.checked, spill_swaps);
-    require(exact.errors == 0, $sformatf("%0d results differ from the image after the write", exact.errors));
-    require(firmware.splits > 0, "no edit split a leaf");
+    require(exact.errors == 0, $sformatf("%0d results differ from the image after the write",
+                                         exact.errors));
+    if (most >= env.build.ways && universe.size() > env.build.ways)
+      require(firmware.splits > 0, "no edit split a leaf");
     require(firmware.id_reuses > 0, "no freed rule ID was used again");
     require(spill_swaps > 0, "no swap both added and removed spill entries");
     begin
@@ -751,24 +766,25 @@ class jt_acl_swap_spill_test extends jt_acl_edit_test;
   endfunction
 
   virtual task run();
-    int compact = env.build.rows * env.build.ways <= 64;
+    bit compact = env.build.rows * env.build.ways <= 64;
     int swaps = plusarg("SWAPS", 60);
     int both = 0;
     setup(2, plusarg("RULES", compact ? 3 : 16), 1);
-    firmware.spill_quota = env.build.spill_entries / 2;
+    // Each list keeps at most a quarter of the spill, so that a swap always finds its new
+    // entries free while the old ones are still live
+    firmware.spill_quota = env.build.spill_entries / 4;
     firmware.spill_specificity = 8;
-    env.idle_on_demand = 0;
-    env.idle_every = plusarg("IDLE_EVERY", 1024);
-    env.hold_percent = plusarg("HOLD", 0);
+    full_traffic();
     for (int i = 0; i < swaps; i++) begin
       int list = i % 4 == 3 ? 1 : 0;
       bit [31:0] old_mask = firmware.spill_masks[list];
+      bit [31:0] new_mask;
       jt_acl_edit edit = spill_swap(list);
       if (edit == null) continue;
       require(edit.cut >= 0, "a swap without a single cut");
       issue(edit, 1);
-      if ((firmware.spill_masks[list] & ~old_mask) != 0 && (old_mask & ~firmware.spill_masks[list]) != 0)
-        both++;
+      new_mask = firmware.spill_masks[list];
+      if ((new_mask & ~old_mask) != 0 && (old_mask & ~new_mask) != 0) both++;
     end
     env.stop_traffic();
     final_checks();
@@ -777,7 +793,8 @@ class jt_acl_swap_spill_test extends jt_acl_edit_test;
     require(both >= swaps / 4, $sformatf("only %0d swaps changed the spill both ways", both));
   endtask
 
-  // The tree rules of the list mostly kept, its spill rules half kept and half new
+  // The tree rules of the list mostly kept, fewer once the list has grown past its first size,
+  // its spill rules half kept and half new
   function jt_acl_edit spill_swap(int list);
     jt_acl_rule_list rules = firmware.lists[list];
     bit spilled[bit [12:0]];
@@ -786,7 +803,8 @@ class jt_acl_swap_spill_test extends jt_acl_edit_test;
     int fresh = $urandom_range(1, firmware.spill_quota);
     firmware.spilled_ids(list, spilled);
     foreach (rules.rules[i]) begin
-      bit keep = spilled.exists(rules.rules[i].rule_id) ? $urandom_range(0, 1) : $urandom_range(0, 5) != 0;
+      bit keep = spilled.exists(rules.rules[i].rule_id) ? $urandom_range(0, 1) :
+          $urandom_range(0, 5) != 0 && $urandom_range(1, rules.rules.size()) <= base_rules + 2;
       if (!keep) continue;
       next.push_back(rules.rules[i]);
       actions.push_back(rules.actions[i]);
@@ -821,9 +839,7 @@ class jt_acl_row_reuse_test extends jt_acl_edit_test;
     int ways = env.build.ways;
     setup(2, 1, 2);
     firmware.spill_specificity = 0;
-    env.idle_on_demand = 0;
-    env.idle_every = plusarg("IDLE_EVERY", 1024);
-    env.hold_percent = plusarg("HOLD", 0);
+    full_traffic();
     repeat (rounds) begin
       int rows[$];
       int freed;
@@ -960,20 +976,55 @@ class jt_acl_capacity_test extends jt_acl_edit_test;
         int fits = largest_fit(build, rules, actions);
         $display("%s: set of %0d rules does not fit as one list (%s); its first %0d rules do",
                  name, sizes[s], sizing.failure, fits);
-        continue;
+      end else begin
+        figures(sizing, sizes[s], edit);
+        self_check(sizing, 0, 4000);
+        if (loaded.size() == 0) begin
+          loaded = rules;
+          loaded_actions = actions;
+        end
       end
-      figures(sizing, sizes[s], edit);
-      self_check(sizing, 4000);
-      require(sizing.errors == 0, $sformatf("set of %0d rules: firmware self-check failed", sizes[s]));
-      if (s == 0) begin
-        loaded = rules;
-        loaded_actions = actions;
-      end
+      spread(build, rules, actions, plusarg("LIST_RULES", 500));
     end
     if (plusarg("LOAD", 1) && same_build(env.build, build) && loaded.size() > 0)
       load_device(loaded, loaded_actions);
     else $display("%s: no set loaded into the device (build not the reference one, or LOAD=0)", name);
   endtask
+
+  // The set cut into lists of a given size, loaded one after the other until one does not fit
+  function void spread(tb_build_t build, tb_rule_t rules[$], bit [15:0] actions[$], int per_list);
+    jt_acl_firmware sizing = new(build);
+    int lists = (rules.size() + per_list - 1) / per_list;
+    int placed = 0;
+    int loaded_lists = 0;
+    int copies = 0;
+    string stop = "";
+    sizing.spill_quota = build.spill_entries / lists > 0 ? build.spill_entries / lists : 1;
+    sizing.name = {name, " firmware"};
+    for (int list = 0; list < lists && list < build.num_lists; list++) begin
+      int first = list * per_list;
+      int last = first + per_list > rules.size() ? rules.size() - 1 : first + per_list - 1;
+      tb_rule_t part[$] = rules[first:last];
+      bit [15:0] part_actions[$] = actions[first:last];
+      int leaves;
+      int list_copies;
+      int depth;
+      if (sizing.load_list(list, part, part_actions, 16'h0) == null) begin
+        stop = sizing.failure;
+        break;
+      end
+      sizing.measure(list, leaves, list_copies, depth);
+      copies += list_copies;
+      placed += part.size();
+      loaded_lists++;
+      self_check(sizing, list, 500);
+    end
+    $display("%s: set of %0d rules as lists of %0d: %0d lists with %0d rules placed%s, %0d of %0d rows, %0d bucket copies, %0d spill entries",
+             name, rules.size(), per_list, loaded_lists, placed,
+             stop == "" ? "" : {" before ", stop, " ran out"}, sizing.rows_in_use(), build.rows,
+             copies, build.spill_entries - sizing.spill_free.size());
+    require(sizing.errors == 0, "firmware self-check failed");
+  endfunction
 
   // The longest prefix of the set that fits, by halving
   function int largest_fit(tb_build_t build, tb_rule_t rules[$], bit [15:0] actions[$]);
@@ -1006,20 +1057,33 @@ class jt_acl_capacity_test extends jt_acl_edit_test;
              name, size, sizing.rows_in_use(), sizing.build.rows, sizing.ways_in_use(),
              sizing.build.rows * sizing.build.ways, levels, sizing.build.level_size,
              edit.commands.size());
-    $display("%s: set of %0d rules has %0.2f bucket copies per tree rule", name, size,
-             real'(copies) / real'(size - spilled));
+    $display("%s: set of %0d rules has %0.2f bucket copies per tree rule, and %0d tree rules are in no bucket because better rules cover them wherever they match",
+             name, size, real'(copies) / real'(size - spilled), size - spilled - bucketed(sizing));
   endfunction
 
-  function void self_check(jt_acl_firmware sizing, int count);
-    jt_acl_rule_list rules = sizing.lists[0];
+  function int bucketed(jt_acl_firmware sizing);
+    jt_acl_tree_node leaves[$];
+    bit held[bit [12:0]];
+    sizing.collect_leaves(sizing.roots[0], leaves);
+    foreach (leaves[l])
+    for (int way = 0; way < sizing.build.ways; way++)
+    if (leaves[l].way_mask[way]) held[leaves[l].ways[way].rule_id] = 1;
+    return held.size();
+  endfunction
+
+  // The firmware's image against the list before any of it reaches the device
+  function void self_check(jt_acl_firmware sizing, int list, int count);
+    jt_acl_rule_list rules = sizing.lists[list];
     tb_key_t keys[$];
     repeat (count) begin
       tb_rule_t rule = rules.rules[$urandom_range(0, rules.rules.size() - 1)];
-      keys.push_back($urandom_range(0, 3) ? jt_acl_rule_gen::key_in_rule(rule, 0, $urandom_range(0, 1))
-                                          : jt_acl_rule_gen::key_past_rule(rule, 0));
+      if ($urandom_range(0, 3) == 0) keys.push_back(jt_acl_rule_gen::key_past_rule(rule, 8'(list)));
+      else keys.push_back(jt_acl_rule_gen::key_in_rule(rule, 8'(list), $urandom_range(0, 1)));
     end
-    void'(sizing.check_structure(0));
-    void'(sizing.check_keys(0, keys, 0));
+    void'(sizing.check_structure(list));
+    void'(sizing.check_keys(list, keys, 0));
+    require(sizing.errors == 0, $sformatf("firmware self-check of a list of %0d rules failed",
+                                          rules.rules.size()));
   endfunction
 
   // The set through the host port, then keys of its rules under both models
@@ -1037,6 +1101,7 @@ class jt_acl_capacity_test extends jt_acl_edit_test;
     env.key_source = source;
     env.valid_percent = 100;
     env.idle_on_demand = 1;
+    traffic = "into the device under traffic";
     env.start_traffic();
     issue(firmware.load_list(0, rules, actions, 16'h0), 1);
     env.wait_cycles(plusarg("CYCLES", 20000));
