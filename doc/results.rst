@@ -735,3 +735,126 @@ also passes every criterion:
      - +1,086.5 ps / +1,411.6 ps
    * - Hold slack, WC / BC
      - +48.3 ps / +15.0 ps
+
+ACL lookup
+----------
+
+Tests
+~~~~~
+
+``make test`` runs 90 ACL runs on fixed seeds, about 21 CPU-minutes and under
+four minutes on 8 cores when run alone: the unit testbenches of the tree level
+and the bucket row (three seeds each), and top-level tests on the small,
+reduced and reference builds. Every result of every top-level run is compared
+bit for bit with the table model and checked for its latency, and the edit
+tests also check every result with the rule model. The tests are listed by
+feature in the Jesolo-TCM ACL lookup test plan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured (``make test``)
+   * - Latency
+     - exactly 31 unheld cycles on the reduced and reference builds and 23
+       on the small build, on every key of every run
+   * - Results
+     - one per taken key, in order, in every run, including ``random`` with a
+       command every 27 to 30 cycles (the highest rate the host's staging
+       writes allow) and ``capacity`` with 8,168 commands back to back
+   * - Longest wait of a command for its slot
+     - 1,021 unheld cycles with an idle slot every 1,024 (``random``)
+   * - Edits under traffic of one key per clock
+     - 10,635: 9,556 in ``edit_random``, 720 in ``row_reuse`` and 288 whole-list
+       swaps in ``swap_spill``, of which 5,675 ran with idle slots only at the
+       limit of one in 1,024 and 4,960 with an idle slot every 32 or 64
+       cycles. No result outside the old and new best, and no key changed
+       back.
+   * - Exhaustive edits
+     - about 28,400 edits in ``edit_exhaustive``, every key of the case
+       checked after every single write
+   * - Results checked by the rule model
+     - about 46 million, 0 errors
+
+Capacity
+~~~~~~~~
+
+``capacity`` (``make test``, reference build) loads generated access-list-like
+sets into the firmware model at the reference sizes and, for the first set,
+into the design under traffic. The tree builder picks one cut bit at a time,
+so rules that fix only one address are copied into many leaves and the bucket
+rows run out first. The figures depend on the generator's mix (seed 1 below;
+seeds 1 to 5 gave 580 to 830 rows and 2,812 to 3,000 and 4,250 to 4,625
+placed rules for the larger sets).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - As one list
+     - As lists of 500 rules
+   * - 1,000 rules
+     - fits: 968 rules in the tree to depth 4, 32 in the spill, 816 of 2,048
+       rows, 5.96 bucket copies per tree rule, level entries 32, 514, 662
+       and 156 of 4,096, loaded with 8,168 writes
+     - 2 lists, 902 rows, 6,336 bucket copies, 32 spill entries
+   * - 4,000 rules
+     - does not fit (bucket rows), its first 2,812 rules do
+     - 6 lists, 3,000 rules placed, 1,332 rows, 24 spill entries
+   * - 8,000 rules
+     - does not fit (bucket rows), its first 4,500 rules do
+     - 11 lists, 5,500 rules placed, 2,004 rows, 22 spill entries
+
+Synthesis
+~~~~~~~~~
+
+Both builds meet 3,000 ps at the slow corner, so no path needed another
+stage. The worst path at both sizes runs from the hold input, which the
+constraints let arrive at 2,000 ps, to the write enables of the bucket way
+macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Reference (``make synth-acl``)
+     - Reduced (``make synth-acl-reduced``)
+   * - Setup slack at 3,000 ps
+     - +545.9 ps
+     - +666.6 ps
+   * - Cells
+     - 85,960
+     - 70,896
+   * - Macros (fakeram7_2048x39)
+     - 80
+     - 65
+
+Worst endpoint slack by unit, in ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reference (``make synth-acl``)
+     - Reduced (``make synth-acl-reduced``)
+   * - ``u_ing``
+     - +691.3
+     - +706.7
+   * - ``u_root``
+     - +686.9
+     - +700.3
+   * - ``g_level[1]`` to ``g_level[4]``
+     - +692.5, +681.6, +689.2, +649.0
+     - +698.6, +702.4, +700.6, +702.1
+   * - ``u_spl``
+     - +684.3
+     - +704.9
+   * - ``u_bkt``
+     - +545.9
+     - +666.6
+   * - ``u_res``
+     - +692.8
+     - +711.9
+   * - ``u_csr``
+     - +695.4
+     - +711.5
