@@ -765,16 +765,16 @@ feature in the Jesolo-TCM ACL lookup test plan.
    * - Longest wait of a command for its slot
      - 1,021 unheld cycles with an idle slot every 1,024 (``random``)
    * - Edits under traffic of one key per clock
-     - 10,635: 9,556 in ``edit_random``, 720 in ``row_reuse`` and 288 whole-list
+     - 10,635: 9,627 in ``edit_random``, 720 in ``row_reuse`` and 288 whole-list
        swaps in ``swap_spill``, of which 5,675 ran with idle slots only at the
        limit of one in 1,024 and 4,960 with an idle slot every 32 or 64
        cycles. No result outside the old and new best, and no key changed
        back.
    * - Exhaustive edits
-     - about 28,400 edits in ``edit_exhaustive``, every key of the case
+     - 28,283 edits in ``edit_exhaustive``, every key of the case
        checked after every single write
    * - Results checked by the rule model
-     - about 46 million, 0 errors
+     - 45,954,398, 0 errors
 
 Capacity
 ~~~~~~~~
