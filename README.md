@@ -1,9 +1,9 @@
 # Jesolo-TCM
 
-Jesolo-TCM holds two blocks for a router's packet pipeline, each usable
-alone: a policer and an egress shaper. Both are SystemVerilog RTL for a single
-333 MHz clock in ASAP7, with an AXI4-Lite host port, and they share only the
-RAM wrappers.
+Jesolo-TCM holds three blocks for a router's packet pipeline, each usable
+alone: a policer, an egress shaper and an ACL lookup. All three are
+SystemVerilog RTL for a single 333 MHz clock in ASAP7, with an AXI4-Lite host
+port, and they share only the RAM wrappers.
 
 ## Policer
 
@@ -156,23 +156,87 @@ are in the results notes (`doc/results.rst`), section Egress shaper.
 | Synthesized and routed netlists equal to the RTL | proved | both proved | `make pnr-shp` |
 | Gate-level smoke test from X, synthesized and routed netlists | passes, control outputs known after reset | both pass | `make pnr-shp` |
 
+## ACL lookup
+
+The ACL lookup classifies one IPv4 five-tuple per clock against one of 256
+access lists and hands the result word of the best matching rule to the next
+stage exactly 31 unheld cycles after its key. Firmware compiles each list into
+a decision tree of up to four levels whose leaves name a bucket row of eight
+rules, plus a spill table of 32 rules for those that would be copied into many
+buckets. Table writes travel down the pipeline in idle slots, so every lookup
+sees the tables as of its own slot and lists can be edited under full traffic
+without a misclassified key.
+
+The ACL lookup is under construction. It has every feature of its interface
+specification and passes its tests, and it is not yet closed: it has no
+coverage figure, proofs or layout.
+
+```
+ up_acl_*                                                           acl_down_*
+    │                                                                   ▲
+    ▼                                                                   │
+ jt_acl_ing ─► jt_acl_lvl ─► jt_acl_lvl x 4 ─► jt_acl_bkt ──────► jt_acl_res
+ S0 intake,    root S0-S3,   S4-S19 levels,    S20-S24 8 ways,    S25 merge,
+ grant         enable, mask  gather, child     matchers, best     result, S29
+                   │                                                   ▲
+                   └──► jt_acl_spl: S4-S7 32 matchers, best of 32 ─────┘
+ jt_acl_csr: AXI4-Lite host, staging, one command in flight, readback
+```
+
+### Features
+
+- One lookup per clock in any mix of keys, lists and commands, with no cycle
+  lost to a command, and a fixed latency of 4 x levels + 15 unheld cycles.
+- Rules of source and destination prefixes (value and mask), inclusive port
+  ranges, a protocol value and mask, ranked by (priority, rule ID), with a
+  16-bit result word per rule ID.
+- Nodes that gather up to eight key bits into a child index, leaves with a
+  bucket row and a way mask, and a per-list spill mask, default result and
+  enable in one root entry.
+- Hitless update: commands in idle slots, each table written at the stage
+  where lookups read it, and a specification section with the write orders
+  for every kind of edit.
+- An out-of-range list error with a saturating count, and a global default
+  result for disabled and out-of-range lists.
+
+### Measured results
+
+The targets are the budgets of the ACL's plan. Every figure was measured on
+the builds named, and the detail is in the results notes (`doc/results.rst`),
+section ACL lookup.
+
+| Target | Required | Measured | Make target |
+| --- | --- | --- | --- |
+| Throughput | one result per clock in every mix, no cycle lost to a command | one result per taken key in every run, commands at their highest rate included | `make test` |
+| Latency | fixed, at most 32 unheld cycles | exactly 31 (reference and reduced builds) and 23 (small build) on every key | `make test` |
+| Bit-exact results | every result equal to the table model | every result of 90 runs | `make test` |
+| Hitless edits under traffic of one key per clock | old or new best, one change per key, over at least 10,000 edits | 10,635 edits, 0 errors, of which 5,675 with idle slots at the 1-in-1,024 limit (`edit_random`, `swap_spill`, `row_reuse`) | `make test` |
+| Command entry | within 1,024 unheld cycles | at most 1,021 | `make test` |
+| Capacity of the reference build | reported | 1,000 rules fit in one list; of 4,000 and 8,000, the first 2,812 and 4,500 fit (`capacity`) | `make test` |
+| Setup slack, reference build | at least 0 at 3,000 ps, slow corner | +545.9 ps, 85,960 cells, 80 macros | `make synth-acl` |
+| Setup slack, reduced build | at least 0 at 3,000 ps | +666.6 ps, 70,896 cells, 65 macros | `make synth-acl-reduced` |
+| Mutants (rows M63 to M94, M91 left out) | each killed or proved equivalent, at most two waived | 30 of 31 killed, M78 waived | `make mutants` |
+
 ## Documents
 
 - The interface specifications (`doc/interface.rst` for the policer,
-  `doc/shaper_interface.rst` for the shaper) give the ports, timing,
-  arithmetic, registers and commands.
+  `doc/shaper_interface.rst` for the shaper, `doc/acl_interface.rst` for the
+  ACL lookup) give the ports, timing, arithmetic or lookup rules, registers
+  and commands. The ACL's also gives firmware the write orders of hitless
+  edits.
 - The microarchitecture notes (`doc/microarchitecture.rst`,
-  `doc/shaper_microarchitecture.rst`) cover the pipelines, memories and
-  forwarding, and the shaper's calendar.
+  `doc/shaper_microarchitecture.rst`, `doc/acl_microarchitecture.rst`) cover
+  the pipelines, memories and forwarding, the shaper's calendar and the ACL's
+  home stages.
 - The design review (`doc/design_review.rst`) lists the review findings of
-  both blocks and the tests that cover them, and the test plans
-  (`doc/test_plan.rst`, `doc/shaper_test_plan.rst`) map features to tests and
-  cover points.
-- The results notes (`doc/results.rst`) hold the measured figures of both
-  blocks in full: the test runs, the accuracy runs, synthesis with slack by
-  unit, and the layouts.
-- The register headers (`sw/jt_regs.h`, `sw/jt_shp_regs.h`) give software the
-  register maps.
+  the three blocks and the tests that cover them, and the test plans
+  (`doc/test_plan.rst`, `doc/shaper_test_plan.rst`, `doc/acl_test_plan.rst`)
+  map features to tests and cover points.
+- The results notes (`doc/results.rst`) hold the measured figures of the
+  three blocks in full: the test runs, the accuracy runs, the ACL's capacity,
+  synthesis with slack by unit, and the layouts.
+- The register headers (`sw/jt_regs.h`, `sw/jt_shp_regs.h`, `sw/jt_acl_regs.h`)
+  give software the register maps.
 - The tool notes (`tools/README.rst`) say which tool runs each step, with
   versions. The proofs, coverage and mutants are described beside their
   scripts in `formal/`, `dv/coverage/` and `dv/mutants/`.
@@ -180,12 +244,13 @@ are in the results notes (`doc/results.rst`), section Egress shaper.
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
-`make test`, `make formal`, `make coverage` and `make mutants` for both
-blocks. `.ci/run` installs what the flow needs and calls it. Synthesis
-(`make synth` and `make synth-1k` for the policer, `make synth-shp` and
-`make synth-shp-1k` for the shaper), the layouts (`make pnr`, `make pnr-shp`)
-and the equivalence proofs of three mutant rows (`make mutants-equiv`) run
-outside CI. The tool notes in `tools/` say which tool runs each step.
+`make test` and `make mutants` for the three blocks, and `make formal` and
+`make coverage` for the policer and the shaper. `.ci/run` installs what the
+flow needs and calls it. Synthesis (`make synth` and `make synth-1k` for the
+policer, `make synth-shp` and `make synth-shp-1k` for the shaper,
+`make synth-acl` and `make synth-acl-reduced` for the ACL lookup), the
+layouts (`make pnr`, `make pnr-shp`) and the equivalence proofs of three
+mutant rows (`make mutants-equiv`) run outside CI. The tool notes in `tools/` say which tool runs each step.
 `.ci/run` on a fresh clone took 32 minutes on 8 cores, of which the tests took about
 12, the proofs 4 and the coverage runs 18.
 
@@ -260,3 +325,33 @@ outside CI. The tool notes in `tools/` say which tool runs each step.
 - The wake-time memories hold whole 64-bit wakes in two copies, 128 of the
   600 macros at 4,096 queues. A narrower wake with a wrapping compare would
   save macros.
+
+### ACL lookup
+
+- The block is not closed: it has no line or branch coverage run (its
+  covergroups are sampled but not reported), no proofs, no layout and no
+  gate-level run, so the gate-level part of review finding A4 is open.
+- The RAM wrappers of all three blocks take a macro's read word at the next
+  unheld edge, which a hold can put several cycles after the read. Our macro
+  model keeps the word while the macro is not enabled, and the design relies
+  on it. The platform's own model drives the output unknown instead, and a
+  macro that behaves so needs a capture register in the wrapper (design
+  review, section ACL lookup, finding A6).
+- Of the 10,635 edits under traffic, 4,960 ran with an idle slot every 32 or
+  64 cycles rather than at the 1-in-1,024 limit, to keep the run time down.
+  The edit tests do not reset during an edit or change the global default
+  during one.
+- The firmware model's tree builder picks one cut bit at a time, so rules that
+  fix only one address are copied into many buckets. Sets of 4,000 and 8,000
+  rules do not fit the reference build as one list (`capacity`), and the
+  figures depend on the generator's rule mix.
+- `STATUS` is polled every two to four cycles, so a completion one edge late
+  is caught only where a read falls on that edge. A probe with a root write
+  completing one edge late was not caught.
+- The saturation of `ERROR_COUNT` at 2^32 - 1 is reached only through a
+  testbench backdoor that presets the count (`out_of_range`).
+- The lower index wins a tie in the best-of-N select, but equal (priority,
+  rule ID) pairs give identical results, so the tie rule cannot be seen at
+  the ports and is not tested there.
+- M78 is waived: it reads one completion past the registers' array, which no
+  simulation can see (mutant notes).
