@@ -346,8 +346,8 @@ mutant rows (`make mutants-equiv`) run outside CI. The tool notes in `tools/` sa
   rules do not fit the reference build as one list (`capacity`), and the
   figures depend on the generator's rule mix.
 - `STATUS` is polled every two to four cycles, so a completion one edge late
-  is caught only where a read falls on that edge. A probe with a root write
-  completing one edge late was not caught.
+  is caught only where a read falls on that edge. With the testbench told to
+  expect root writes one edge later, the tests still passed.
 - The saturation of `ERROR_COUNT` at 2^32 - 1 is reached only through a
   testbench backdoor that presets the count (`out_of_range`).
 - The lower index wins a tie in the best-of-N select, but equal (priority,
