@@ -742,7 +742,7 @@ ACL lookup
 Tests
 ~~~~~
 
-``make test`` runs 90 ACL runs on fixed seeds, about 21 CPU-minutes and under
+``make test`` runs 93 ACL runs on fixed seeds, about 21 CPU-minutes and under
 four minutes on 8 cores when run alone: the unit testbenches of the tree level
 and the bucket row (three seeds each), and top-level tests on the small,
 reduced and reference builds. Every result of every top-level run is compared
