@@ -209,7 +209,7 @@ section ACL lookup.
 | --- | --- | --- | --- |
 | Throughput | one result per clock in every mix, no cycle lost to a command | one result per taken key in every run, commands at their highest rate included | `make test` |
 | Latency | fixed, at most 32 unheld cycles | exactly 31 (reference and reduced builds) and 23 (small build) on every key | `make test` |
-| Bit-exact results | every result equal to the table model | every result of 93 runs | `make test` |
+| Bit-exact results | every result equal to the table model | every result of the 87 top-level runs | `make test` |
 | Hitless edits under traffic of one key per clock | old or new best, one change per key, over at least 10,000 edits | 10,635 edits, 0 errors, of which 5,675 with idle slots at the 1-in-1,024 limit (`edit_random`, `swap_spill`, `row_reuse`) | `make test` |
 | Command entry | within 1,024 unheld cycles | at most 1,021 | `make test` |
 | Capacity of the reference build | reported | 1,000 rules fit in one list; of 4,000 and 8,000, the first 2,812 and 4,500 fit (`capacity`) | `make test` |
