@@ -142,10 +142,15 @@ awk -v output="$output" '
       bad = 1
     }
     seen[folder] = 1
-    printf "%s\037%s\037%s\037%s\037%s\037%s/%s\n", name, build, seed, plusargs, known, output, folder
+    rank = build ~ /full$/ ? 0 : build ~ /^(unit\/|(shp_)?1k$|acl_reduced$)/ ? 1 : 2
+    printf "%d\037%s\037%s\037%s\037%s\037%s\037%s/%s\n", rank, name, build, seed, plusargs, known, output, folder
   }
   END { exit bad }
-' "$list" >"$jobs_file"
+' "$list" >"$jobs_file.ranked"
+
+# The full builds hold the longest runs and the 1k builds the next longest, so they start first.
+sort -s -t"$separator" -k1,1n "$jobs_file.ranked" | cut -d"$separator" -f2- >"$jobs_file"
+rm "$jobs_file.ranked"
 
 total=$(wc -l <"$jobs_file")
 if [ "$total" -eq 0 ]; then
@@ -153,7 +158,16 @@ if [ "$total" -eq 0 ]; then
   exit 1
 fi
 
-seq 1 "$total" | xargs -P "$jobs" -I{} sh "$0" --one "$jobs_file" {}
+# Jobs run under make, so that under a calling make -j they share its job slots. Only a job
+# server on a named pipe is joined, because one on file descriptors skips plain recipes.
+jobs_option=-j$jobs
+case " ${MAKEFLAGS:-} " in
+  *" --jobserver-auth=fifo:"*) jobs_option= ;;
+esac
+seq 1 "$total" | awk -v script="$0" -v jobs_file="$jobs_file" '
+  { all = all " " $1; rules = rules $1 ":\n\t@sh " script " --one " jobs_file " " $1 "\n" }
+  END { printf ".PHONY: all%s\nall:%s\n%s", all, all, rules }
+' | make -k -s --no-print-directory $jobs_option -f - all || true
 
 # SUMMARY
 passed=0
