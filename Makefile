@@ -46,13 +46,19 @@ include dv/mutants/mutants.mk
 
 .PHONY: ci lint elab test synth synth-1k synth-shp synth-shp-1k synth-shp-512 synth-acl synth-acl-reduced
 
+# The stages after elaboration run side by side and share JOBS job slots, where make can pass
+# them through a named pipe. Coverage starts first for its builds, and each stage's log is
+# printed whole when the stage ends.
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
+	$(MAKE) -j$(JOBS) -O lint elab
+ifneq ($(filter jobserver-fifo,$(.FEATURES)),)
+	$(MAKE) -j$(JOBS) -O coverage test formal mutants
+else
 	$(MAKE) test
 	$(MAKE) -j$(JOBS) formal
 	$(MAKE) coverage
 	$(MAKE) mutants
+endif
 
 # LINT
 lint: lint-full lint-1k lint-small lint-shp-full lint-shp-1k lint-shp-small lint-acl-full lint-acl-reduced \

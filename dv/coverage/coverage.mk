@@ -3,11 +3,9 @@ COVERAGE_MIN := 90
 .PHONY: coverage coverage-policer coverage-shaper
 
 # Both blocks are measured even when the first fails, and the target fails if either does.
+# Under make -j they run side by side.
 coverage:
-	status=0; \
-	$(MAKE) --no-print-directory coverage-policer || status=1; \
-	$(MAKE) --no-print-directory coverage-shaper || status=1; \
-	exit $$status
+	$(MAKE) --no-print-directory -k coverage-policer coverage-shaper
 
 coverage-policer:
 	PARAMS_small="$(addprefix -G,$(PARAMS_small))" PARAMS_1k="$(addprefix -G,$(PARAMS_1k))" \

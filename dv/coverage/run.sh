@@ -40,27 +40,35 @@ if [ "${1:-}" = --one ]; then
 fi
 
 # ONE BUILD
-# Arguments: the output folder, the exclusion file, the compile jobs and the build name.
+# Arguments: the output folder, the exclusion file, the number of compile units and the build
+# name. The compiler runs under make without -j, so that it shares the job slots of the calling
+# make.
 if [ "${1:-}" = --build ]; then
   output=$2 waivers=$3 jobs=$4 build=$5
   folder=$output/build/$(echo "$build" | tr / -)
+  start=$(date +%s)
+  # A run of the top level took about 40% less time at -O2 than at the default -Os.
+  optimize="OPT_FAST=-O2 OPT_GLOBAL=-O2"
   case $build in
     small | 1k)
+      top=tb
       params=$PARAMS_small
       [ "$build" = small ] || params=$PARAMS_1k
       # shellcheck disable=SC2086
-      set -- --top-module tb $params -F rtl/jt_sim.f -F "$TB_LIST" dv/tb/jt_regs_dpi.c \
-        -CFLAGS "-I$(pwd)/sw" dv/coverage/jt_cover_points.sv
+      set -- $params -F rtl/jt_sim.f -F "$TB_LIST" dv/tb/jt_regs_dpi.c -CFLAGS "-I$(pwd)/sw" \
+        dv/coverage/jt_cover_points.sv
       ;;
     shp_small | shp_1k)
+      top=tb_shp
       params=$PARAMS_shp_small
       [ "$build" = shp_small ] || params=$PARAMS_shp_1k
       # shellcheck disable=SC2086
-      set -- --top-module tb_shp $params -F rtl/shaper/jt_shp_sim.f -F "$SHP_TB_LIST"
+      set -- $params -F rtl/shaper/jt_shp_sim.f -F "$SHP_TB_LIST"
       ;;
     # Unit file lists are rewritten relative to the repository, so that an RTL file has one
     # name in every build and its points merge with those of the top level.
     unit/*)
+      top=tb_${build#unit/}
       grep -v '^[[:space:]]*\(//.*\)\{0,1\}$' "dv/$build/files.f" | while read -r entry; do
         case $entry in
           [-+]*) echo "$entry" ;;
@@ -70,15 +78,19 @@ if [ "${1:-}" = --build ]; then
       # An initial block of the calendar bench becomes one function of about 50,000 lines,
       # which the compiler had not finished after 15 minutes at -Os, so unit builds are not
       # optimized.
-      set -- --top-module "tb_${build#unit/}" -f "$folder.f" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+      optimize="OPT_FAST=-O0 OPT_SLOW=-O0"
+      set -- -f "$folder.f"
       ;;
   esac
-  if ! verilator --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
-    --x-initial unique -Wno-fatal -j "$jobs" -Mdir "$folder" "$waivers" "$@" >"$folder.log" 2>&1; then
+  # shellcheck disable=SC2086
+  if ! { verilator --main --exe --timing --assert --coverage-line --coverage-user --x-assign unique \
+    --x-initial unique -Wno-fatal --output-groups "$jobs" --top-module "$top" -Mdir "$folder" \
+    "$waivers" "$@" && make -C "$folder" -f "V$top.mk" $optimize; } >"$folder.log" 2>&1; then
     echo "BUILD $build failed, see $folder.log"
     grep -m 5 '%Error' "$folder.log" || true
     exit 1
   fi
+  echo "build $build took $(($(date +%s) - start))s"
   exit 0
 fi
 
@@ -181,20 +193,25 @@ mv "$output/order.txt" "$output/jobs.txt"
 cat "$output/skipped.txt"
 [ -s "$output/jobs.txt" ] || { echo "no run selected from $list"; exit 1; }
 
-# BUILDS
-# At most JOBS compiler processes run at once, shared out over the builds.
-build_list=$(cut -d' ' -f2 "$output/jobs.txt" | sort -u)
-build_count=$(echo "$build_list" | wc -l)
-parallel=$((build_count < jobs ? build_count : jobs))
-per_build=$((jobs / build_count > 1 ? jobs / build_count : 1))
-build_status=0
-echo "$build_list" | xargs -L 1 -P "$parallel" sh "$0" --build "$output" "$waivers" "$per_build" ||
-  build_status=1
-[ "$build_status" -eq 0 ]
-echo "builds took $(($(date +%s) - start))s"
-
-# RUNS
-xargs -L 1 -P "$jobs" sh "$0" --one "$output" <"$output/jobs.txt" | tee "$output/runs.txt"
+# BUILDS AND RUNS
+# Builds and runs go through make, so that under a calling make -j they share its job slots,
+# and the runs of a build start as soon as it is built. Only a job server on a named pipe is
+# joined, because one on file descriptors skips plain recipes.
+jobs_option=-j$jobs
+case " ${MAKEFLAGS:-} " in
+  *" --jobserver-auth=fifo:"*) jobs_option= ;;
+esac
+awk -v script="$0" -v output="$output" -v waivers="$waivers" -v jobs="$jobs" '
+  !($2 in built) {
+    built[$2] = ++builds
+    rules = rules "build" builds ":\n\t+@sh " script " --build " output " " waivers " " jobs " " $2 "\n"
+  }
+  {
+    all = all " run" NR
+    rules = rules "run" NR ": build" built[$2] "\n\t@sh " script " --one " output " " $0 "\n"
+  }
+  END { printf ".PHONY: all%s\nall:%s\n%s", all, all, rules }
+' "$output/jobs.txt" | make -k -s --no-print-directory $jobs_option -f - all | tee "$output/runs.txt"
 total=$(wc -l <"$output/jobs.txt")
 passed=$(grep -c '^PASS ' "$output/runs.txt" || true)
 echo "$passed passed, $((total - passed)) failed"

@@ -13,10 +13,11 @@ make_copy() {
   echo "$copy"
 }
 
-# Result of one tests.list line in a copy: PASS, FAIL, BUILD, TIMEOUT or MISSING
+# Result of one tests.list line in a copy: PASS, FAIL, BUILD, TIMEOUT or MISSING. The build
+# folder is named, because a calling make passes its own on to this one.
 run_copy() {
   echo "$2" >"$1/mutant.list"
-  make -C "$1" --no-print-directory test TEST_LISTS=mutant.list JOBS=1 \
+  make -C "$1" --no-print-directory test TEST_LISTS=mutant.list JOBS=1 BUILD_DIR=build \
     </dev/null >"$1/mutant.log" 2>&1 || true
   cut -d' ' -f1 "$1"/build/test/*/result 2>/dev/null || echo MISSING
 }
@@ -114,12 +115,23 @@ while IFS=$separator read -r id file line old new unit class test waiver; do
 done <"$work/rows"
 
 # RUNS
-# Baselines first, so that every row is judged against a test that passes on
-# the RTL as it stands.
+# Every row is judged against a baseline run of its test on the RTL as it
+# stands. The runs go through make, so that under a calling make -j they share
+# its job slots. Only a job server on a named pipe is joined, because one on
+# file descriptors skips plain recipes.
+jobs_option=-j$jobs
+case " ${MAKEFLAGS:-} " in
+  *" --jobserver-auth=fifo:"*) jobs_option= ;;
+esac
 entries=$(wc -l <"$work/entries")
 rows=$(wc -l <"$work/jobs")
-[ "$entries" -eq 0 ] || seq 1 "$entries" | xargs -P "$jobs" -I{} sh "$0" --baseline "$work" {}
-[ "$rows" -eq 0 ] || seq 1 "$rows" | xargs -P "$jobs" -I{} sh "$0" --row "$work" {}
+{
+  [ "$entries" -eq 0 ] || seq -f "--baseline %g" 1 "$entries"
+  [ "$rows" -eq 0 ] || seq -f "--row %g" 1 "$rows"
+} | awk -v script="$0" -v work="$work" '
+  { all = all " run" NR; rules = rules "run" NR ":\n\t+@sh " script " " $1 " " work " " $2 "\n" }
+  END { printf ".PHONY: all%s\nall:%s\n%s", all, all, rules }
+' | make -k -s --no-print-directory $jobs_option -f - all || true
 
 # RESULTS
 killed=0
