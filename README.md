@@ -251,8 +251,12 @@ policer, `make synth-shp` and `make synth-shp-1k` for the shaper,
 `make synth-acl` and `make synth-acl-reduced` for the ACL lookup), the
 layouts (`make pnr`, `make pnr-shp`) and the equivalence proofs of three
 mutant rows (`make mutants-equiv`) run outside CI. The tool notes in `tools/` say which tool runs each step.
-`.ci/run` on a fresh clone took 32 minutes on 8 cores, of which the tests took about
-12, the proofs 4 and the coverage runs 18.
+After lint and elaboration, `make ci` runs the tests, proofs, coverage runs
+and mutants side by side in one pool of job slots, longest builds first.
+`.ci/run` on a fresh clone with an
+empty HOME, took about 19 minutes on 8 cores: 364 test runs (105 policer, 166
+shaper, 93 ACL), 28 proof and cover runs, the coverage runs of the policer and
+the shaper, and 92 mutant rows.
 
 ## Known issues
 
