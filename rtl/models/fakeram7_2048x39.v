@@ -11,28 +11,26 @@ module fakeram7_2048x39 (
   reg [38:0] memory[0:2047];
   integer row;
 
-  // A write leaves rd_out alone, and so does a cycle without ce_in: the RAM
-  // wrappers take the read word at the next unheld edge, which a hold can put
-  // several cycles after the read. An unknown control or address spoils what
-  // the access could have touched, and only a possible write touches the
-  // array.
+  // READ OUTPUT
+  // Valid only in the cycle after an access. A write cycle loads the word
+  // the row held before the write.
   always @(posedge clk) begin
-    if (ce_in === 1'b1 && we_in === 1'b0) begin
+    if (ce_in === 1'b1) begin
       rd_out <= memory[addr_in];
-    end else if (ce_in === 1'b1 && we_in === 1'b1) begin
-      if (^addr_in === 1'bx) begin
-        for (row = 0; row < 2048; row = row + 1) memory[row] <= 39'bx;
-      end else begin
-        memory[addr_in] <= wd_in;
-      end
-    end else if (ce_in !== 1'b0) begin
+    end else begin
       rd_out <= 39'bx;
-      if (we_in !== 1'b0) begin
-        if (^addr_in === 1'bx) begin
-          for (row = 0; row < 2048; row = row + 1) memory[row] <= 39'bx;
-        end else begin
-          memory[addr_in] <= 39'bx;
-        end
+    end
+  end
+
+  // ARRAY
+  // The word is stored as given. The platform's model ORs it into the old
+  // word, which is not how the macro writes.
+  always @(posedge clk) begin
+    if (ce_in === 1'b1 && we_in === 1'b1 && ^addr_in !== 1'bx) begin
+      memory[addr_in] <= wd_in;
+    end else if (ce_in !== 1'b0 && we_in !== 1'b0) begin
+      for (row = 0; row < 2048; row = row + 1) begin
+        if (|(addr_in ^ row[10:0]) !== 1'b1) memory[row] <= 39'bx;
       end
     end
   end
