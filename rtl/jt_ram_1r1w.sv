@@ -85,6 +85,20 @@ module jt_ram_1r1w #(
     assign write_row  = ROW_W'(write_address);
     assign write_line = LINE_W'(write_data);
 
+    // READ CAPTURE
+    // The word is caught at the edge after the read whatever the hold, because
+    // the macro output is good only in that cycle. The next stage takes the
+    // macro output at that edge and the caught word at a later one.
+    logic read_last;  // the last edge was a read
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_last <= 1'b0;
+      end else begin
+        read_last <= read_fire;
+      end
+    end
+
     // MACRO ARRAY
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
@@ -103,15 +117,25 @@ module jt_ram_1r1w #(
     end
 
     if (BANK_BITS == 0) begin : g_one_bank
+      logic [WIDTH-1:0] captured_line;
+      logic [WIDTH-1:0] line_r1;
       logic [WIDTH-1:0] line_r2;
 
       assign bank_read  = read_fire;
       assign bank_write = write_enable;
 
+      always_ff @(posedge clk) begin
+        if (read_last) begin
+          captured_line <= WIDTH'(bank_line[0]);
+        end
+      end
+
+      assign line_r1 = read_last ? WIDTH'(bank_line[0]) : captured_line;
+
       // READ PIPELINE
       always_ff @(posedge clk) begin
         if (!hold && read_valid_r1) begin
-          line_r2 <= WIDTH'(bank_line[0]);
+          line_r2 <= line_r1;
         end
         if (!hold && read_valid_r2) begin
           read_data <= line_r2;
@@ -128,6 +152,7 @@ module jt_ram_1r1w #(
       logic [BANK_BITS-1:0] write_bank;
       logic [BANK_BITS-1:0] read_bank_r1;
       logic [    WIDTH-1:0] group_line    [GROUPS];
+      logic [    WIDTH-1:0] group_line_r1 [GROUPS];
       logic [    WIDTH-1:0] group_line_r2 [GROUPS];
       logic [    WIDTH-1:0] selected_line;
 
@@ -150,7 +175,8 @@ module jt_ram_1r1w #(
 
       // FIRST MUX LEVEL
       for (genvar group = 0; group < GROUPS; group++) begin : g_group
-        logic [LINE_W-1:0] member_line[GROUP_SIZE];
+        logic [LINE_W-1:0] member_line  [GROUP_SIZE];
+        logic [ WIDTH-1:0] captured_line;
 
         for (genvar member = 0; member < GROUP_SIZE; member++) begin : g_member
           if (group * GROUP_SIZE + member < BANKS) begin : g_used
@@ -161,6 +187,14 @@ module jt_ram_1r1w #(
         end
 
         assign group_line[group] = WIDTH'(member_line[read_bank_r1[FIRST_BITS-1:0]]);
+
+        always_ff @(posedge clk) begin
+          if (read_last) begin
+            captured_line <= group_line[group];
+          end
+        end
+
+        assign group_line_r1[group] = read_last ? group_line[group] : captured_line;
       end
 
       // SECOND MUX LEVEL
@@ -181,11 +215,9 @@ module jt_ram_1r1w #(
       end
 
       // READ PIPELINE
-      // The macro output holds the last word read, and no new read can start
-      // before the first level has loaded, so a hold between them loses nothing.
       always_ff @(posedge clk) begin
         if (!hold && read_valid_r1) begin
-          group_line_r2 <= group_line;
+          group_line_r2 <= group_line_r1;
         end
         if (!hold && read_valid_r2) begin
           read_data <= selected_line;

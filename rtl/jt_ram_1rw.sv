@@ -78,6 +78,20 @@ module jt_ram_1rw #(
     assign row        = ROW_W'(address);
     assign write_line = LINE_W'(write_data);
 
+    // READ CAPTURE
+    // The word is caught at the edge after the read whatever the hold, because
+    // the macro output is good only in that cycle. The next stage takes the
+    // macro output at that edge and the caught word at a later one.
+    logic read_last;  // the last edge was a read
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_last <= 1'b0;
+      end else begin
+        read_last <= read_fire;
+      end
+    end
+
     // MACRO ARRAY
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
@@ -93,14 +107,24 @@ module jt_ram_1rw #(
     end
 
     if (BANK_BITS == 0) begin : g_one_bank
+      logic [WIDTH-1:0] captured_line;
+      logic [WIDTH-1:0] line_r1;
       logic [WIDTH-1:0] line_r2;
 
       assign bank_select = read_fire || write_enable;
 
+      always_ff @(posedge clk) begin
+        if (read_last) begin
+          captured_line <= WIDTH'(bank_line[0]);
+        end
+      end
+
+      assign line_r1 = read_last ? WIDTH'(bank_line[0]) : captured_line;
+
       // READ PIPELINE
       always_ff @(posedge clk) begin
         if (!hold && read_valid_r1) begin
-          line_r2 <= WIDTH'(bank_line[0]);
+          line_r2 <= line_r1;
         end
         if (!hold && read_valid_r2) begin
           read_data <= line_r2;
@@ -116,6 +140,7 @@ module jt_ram_1rw #(
       logic [BANK_BITS-1:0] bank_index;
       logic [BANK_BITS-1:0] read_bank_r1;
       logic [    WIDTH-1:0] group_line    [GROUPS];
+      logic [    WIDTH-1:0] group_line_r1 [GROUPS];
       logic [    WIDTH-1:0] group_line_r2 [GROUPS];
       logic [    WIDTH-1:0] selected_line;
 
@@ -136,7 +161,8 @@ module jt_ram_1rw #(
 
       // FIRST MUX LEVEL
       for (genvar group = 0; group < GROUPS; group++) begin : g_group
-        logic [LINE_W-1:0] member_line[GROUP_SIZE];
+        logic [LINE_W-1:0] member_line  [GROUP_SIZE];
+        logic [ WIDTH-1:0] captured_line;
 
         for (genvar member = 0; member < GROUP_SIZE; member++) begin : g_member
           if (group * GROUP_SIZE + member < BANKS) begin : g_used
@@ -147,6 +173,14 @@ module jt_ram_1rw #(
         end
 
         assign group_line[group] = WIDTH'(member_line[read_bank_r1[FIRST_BITS-1:0]]);
+
+        always_ff @(posedge clk) begin
+          if (read_last) begin
+            captured_line <= group_line[group];
+          end
+        end
+
+        assign group_line_r1[group] = read_last ? group_line[group] : captured_line;
       end
 
       // SECOND MUX LEVEL
@@ -167,11 +201,9 @@ module jt_ram_1rw #(
       end
 
       // READ PIPELINE
-      // A write leaves the macro output alone, so an init or commit write
-      // between the read and the first level does not disturb the word.
       always_ff @(posedge clk) begin
         if (!hold && read_valid_r1) begin
-          group_line_r2 <= group_line;
+          group_line_r2 <= group_line_r1;
         end
         if (!hold && read_valid_r2) begin
           read_data <= selected_line;

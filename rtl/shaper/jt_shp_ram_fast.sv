@@ -65,6 +65,9 @@ module jt_shp_ram_fast #(
     logic [MACRO_WIDTH-1:0]    write_word_mask;
     logic [MACRO_WIDTH-1:0]    bank_word        [BANKS];
     logic [MACRO_WIDTH-1:0]    read_word;
+    logic [      WIDTH-1:0]    macro_data;
+    logic [      WIDTH-1:0]    captured_data;
+    logic                      read_last;      // the last edge was a read
     logic [         BANKS-1:0] bank_read;
     logic [         BANKS-1:0] bank_write;
 
@@ -104,10 +107,10 @@ module jt_shp_ram_fast #(
       end
 
       always_comb begin
-        read_data = '0;
+        macro_data = '0;
         for (int place = 0; place < PLACES; place++) begin
           if (read_place_r == PLACE_BITS'(place)) begin
-            read_data = read_word[place*WIDTH+:WIDTH];
+            macro_data = read_word[place*WIDTH+:WIDTH];
           end
         end
       end
@@ -115,7 +118,7 @@ module jt_shp_ram_fast #(
     end else begin : g_whole
       assign write_word      = MACRO_WIDTH'(write_data);
       assign write_word_mask = MACRO_WIDTH'(write_mask);
-      assign read_data       = read_word[WIDTH-1:0];
+      assign macro_data      = read_word[WIDTH-1:0];
     end
 
     // MACRO ARRAY
@@ -153,6 +156,27 @@ module jt_shp_ram_fast #(
         end
       end
     end
+
+    // READ CAPTURE
+    // The walkers use a word for as long as a visit waits, but the macro
+    // output is good only in the cycle after the read. So the word is caught
+    // at the edge after the read, and read_data gives the macro output in
+    // that cycle and the caught word after it.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_last <= 1'b0;
+      end else begin
+        read_last <= read_enable;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_last) begin
+        captured_data <= macro_data;
+      end
+    end
+
+    assign read_data = read_last ? macro_data : captured_data;
   end
 
 endmodule
