@@ -70,7 +70,6 @@ class jt_acl_env;
   tb_entry_t readback_old;
   tb_entry_t readback_new;
   int readback_phase;  // 0 settled, 1 read accepted, 2 read slotted
-  bit readback_on_edge = 1;  // a slotted read's entry is due exactly at its completion edge
   jt_acl_command_record current;  // last accepted command
   jt_acl_command_record previous;
   bit command_lock;
@@ -553,7 +552,8 @@ class jt_acl_env;
     bit [31:0] new_known = readback_new.known[32*word+:32];
     bit old_fits = ((data ^ old_value) & old_known) === 0;
     bit new_fits = ((data ^ new_value) & new_known) === 0;
-    if (readback_on_edge && readback_phase == 2 && current != null && current.command.read) begin
+    // A slotted read's entry is due exactly at its completion edge.
+    if (readback_phase == 2 && current != null && current.command.read) begin
       bit done = slot_ring[(cycle-1)%SLOT_RING] > current.slot + completion_edges(current.command);
       if (done ? new_fits : old_fits) return;
       fail($sformatf("READ%0d gave 0x%08h in cycle %0d, expected 0x%08h (known 0x%08h) %s completion",
