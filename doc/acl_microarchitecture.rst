@@ -97,12 +97,16 @@ writes the table or captures the read data. The registers clear
 ``CMD_BUSY`` at that edge.
 
 Memories over 4,096 bits are built from fakeram7_2048x39 macros by
-``jt_ram_1rw``, smaller ones from flops. The wrapper reads a macro at one
-edge and takes its output at the next unheld edge, so a hold in between
-leaves the macro without enable for a few cycles. We rely on the macro
-keeping its read word over those cycles, as our simulation model does. At the
-reference build the ACL uses 80 macros: four for the root, sixteen for the
-levels, 56 for the bucket ways and four for the result table.
+``jt_ram_1rw``, smaller ones from flops. The macro output is good only in the
+cycle after a read. It is unknown after a cycle without enable, and a write
+cycle loads it with the old word of the written row. The wrapper therefore
+registers the read word at the edge after the read, whatever the hold. Its
+next stage takes the macro output if that edge is unheld and the registered
+word at a later unheld edge, so the data of a read is kept through any hold
+and any write, and the design relies on nothing of the macro output past the
+cycle after an access. At the reference build the ACL uses 80 macros: four
+for the root, sixteen for the levels, 56 for the bucket ways and four for the
+result table.
 
 Units and interfaces
 --------------------

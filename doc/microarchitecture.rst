@@ -161,6 +161,16 @@ first level selects among 2^ceil(b/2) banks (32:1 at full size, 4:1 at 1,024
 meters) and the second among the remaining groups (16:1 and 4:1), so the read
 latency is the same at every size.
 
+A macro's output is good only in the cycle after a read. It is unknown after a
+cycle without enable, and for the one-port macro a write cycle loads it with
+the old word of the written row. A hold can come between the read and the
+first level, so every first-level group also registers its line at the edge
+after the read, whatever the hold. The first level takes the macro output if
+that edge is unheld and the registered line at a later unheld edge. The data
+of a read is thus kept through any hold and any write, and the design relies
+on nothing of the macro output past the cycle after an access. A one-bank
+memory registers its line in the same way.
+
 The first design used fakeregfile_128x64, with half the banks. Its LEF view
 starts the M4 supply straps 24 nm past the end of the M4 pins, and the router
 could not reach those pins without spacing faults. fakeregfile_64x64 leaves

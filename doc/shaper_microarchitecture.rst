@@ -335,8 +335,8 @@ entity's next pointer and wake time from the walker's own copies of those
 memories. The pointer read at the visit edge is the address of the next
 visit, so the list loop closes through the one-cycle read of
 ``jt_shp_ram_fast``. The walker relies on the read data holding between reads,
-as the macro output does, because the head and the last pointer stay in use
-while a visit waits for room.
+which the wrapper guarantees (see Memories), because the head and the last
+pointer stay in use while a visit waits for room.
 
 Every write-back writes its wake to both walkers' wake memories, due or not.
 The decision comes two cycles after the visit, and the newest wake is taken as
@@ -406,6 +406,15 @@ read takes three cycles at every size. ``jt_shp_ram_fast`` packs a power of
 two of words into a row and writes one of them through the mask. It selects
 the bank and the place in the row with registered address bits, so its data
 comes one cycle after the read.
+
+A macro's output is good only in the cycle after a read, and it is unknown
+after a cycle without read enable. ``jt_ram_1r1w`` registers the line of every
+first-level group at the edge after the read, whatever the hold, and its first
+level takes the macro output if that edge is unheld and the registered line
+at a later unheld edge. ``jt_shp_ram_fast`` registers its word at the edge
+after the read and gives the macro output in the cycle after the read and the
+registered word from then until the next read. Neither wrapper relies on
+anything of the macro output past the cycle after an access.
 
 .. list-table::
    :header-rows: 1
