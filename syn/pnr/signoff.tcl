@@ -111,22 +111,36 @@ report_checks -path_delay min -group_path_count 5 -format full_clock_expanded \
   > $::env(REPORTS_DIR)/signoff_hold.rpt
 
 # HOLD INPUT
-# The downstream hold reaches the enable of every pipeline flop and memory, so
-# its paths are split by endpoint into flops and macro pins. A block without
-# such an input skips this section.
+# The downstream hold (the port down_*_hold) reaches the enable of every
+# pipeline flop and memory, so its paths are split by endpoint into flops and
+# macro pins, and every macro must be among the endpoints. A block without such
+# an input skips this section.
 set hold_input [dict create]
-if {[llength [get_ports -quiet down_tcm_hold]] > 0} {
+set hold_port [get_ports -quiet down_*_hold]
+set all_macros [list]
+foreach instance [$block getInsts] {
+  if {[[$instance getMaster] isBlock]} {
+    lappend all_macros [$instance getName]
+  }
+}
+if {[llength $hold_port] > 1} {
+  lappend failures "more than one port matches down_*_hold"
+} elseif {[llength $hold_port] == 1} {
   foreach corner $::env(CORNERS) {
     foreach side {max min} {
-      set ends [find_timing_paths -from [get_ports down_tcm_hold] -path_delay $side \
+      set ends [find_timing_paths -from $hold_port -path_delay $side \
         -corner $corner -group_path_count 1000000 -endpoint_path_count 1]
       set counts [dict create flop 0 macro 0]
       set worst [dict create flop "" macro ""]
+      set reached [dict create]
       foreach path_end $ends {
         set instance [sta::sta_to_db_inst [[get_property $path_end endpoint] instance]]
         set kind [expr {[[$instance getMaster] isBlock] ? "macro" : "flop"}]
         set slack [get_property $path_end slack]
         dict incr counts $kind
+        if {$kind eq "macro"} {
+          dict set reached [$instance getName] 1
+        }
         if {[dict get $worst $kind] eq "" || $slack < [dict get $worst $kind]} {
           dict set worst $kind $slack
         }
@@ -137,11 +151,41 @@ if {[llength [get_ports -quiet down_tcm_hold]] > 0} {
           dict set worst $kind unknown
         }
       }
-      dict set hold_input $corner $side [list $counts $worst]
+      set missed 0
+      foreach macro $all_macros {
+        if {![dict exists $reached $macro]} {
+          incr missed
+        }
+      }
+      if {$missed > 0} {
+        lappend failures "hold input times no pin of $missed macros at corner $corner"
+      }
+      dict set hold_input $corner $side [list $counts $worst [dict size $reached]]
     }
   }
-  report_checks -from [get_ports down_tcm_hold] -path_delay max -group_path_count 3 \
+  report_checks -from $hold_port -path_delay max -group_path_count 3 \
     -format full_clock_expanded > $::env(REPORTS_DIR)/signoff_hold_input.rpt
+  report_checks -from $hold_port -path_delay min -group_path_count 3 \
+    -format full_clock_expanded >> $::env(REPORTS_DIR)/signoff_hold_input.rpt
+}
+
+# PORT DELAYS
+# Every port but the clock must have both a minimum and a maximum delay.
+with_output_to_variable port_check {
+  set ports_delayed [check_setup -verbose -no_input_delay -no_output_delay]
+}
+set port_file [open $::env(REPORTS_DIR)/signoff_ports.rpt w]
+puts -nonewline $port_file $port_check
+close $port_file
+set undelayed 0
+foreach {line count} [regexp -all -inline {There are (\d+) (?:input|output) ports missing} $port_check] {
+  incr undelayed $count
+}
+if {!$ports_delayed && $undelayed == 0} {
+  lappend failures "port delay check not understood"
+  set undelayed unknown
+} elseif {$undelayed > 0} {
+  lappend failures "$undelayed ports without a minimum or maximum delay"
 }
 
 # INPUT TO OUTPUT
@@ -205,12 +249,13 @@ foreach corner $::env(CORNERS) {
 }
 foreach corner [dict keys $hold_input] {
   foreach side {max min} check {setup hold} {
-    lassign [dict get $hold_input $corner $side] counts worst
-    puts $channel [format "hold input %s at %s: %s to %d flops, %s to %d macro pins" \
+    lassign [dict get $hold_input $corner $side] counts worst reached
+    puts $channel [format "hold input %s at %s: %s to %d flops, %s to %d macro pins of %d of %d macros" \
       $check $corner [slack_text [dict get $worst flop]] [dict get $counts flop] \
-      [slack_text [dict get $worst macro]] [dict get $counts macro]]
+      [slack_text [dict get $worst macro]] [dict get $counts macro] $reached [llength $all_macros]]
   }
 }
+puts $channel "ports without a minimum or maximum delay: $undelayed"
 puts $channel "input to output paths: $feedthrough"
 dict for {kind count} $limit_violations {
   puts $channel "max $kind violations: $count"
