@@ -2,14 +2,15 @@ Jesolo-TCM test plan
 ====================
 
 We verify the block against the interface specification with one
-class-based testbench and three unit testbenches. The top-level testbench
+class-based testbench and six unit testbenches. The top-level testbench
 drives descriptors, the hold and the host port, and its scoreboard compares
 every verdict, every meter's state and every counter with a reference model
 written from the specification. The unit testbenches of ``jt_haz``, ``jt_dec``
-and ``jt_cnt`` check their unit against a model of their own. ``make test``
-runs the test list in the simulator with assertions on, and ``make coverage``
-runs most of it again under Verilator for line, branch and cover-point
-figures (see the coverage README for the runs it takes and leaves out).
+and ``jt_cnt`` check their unit against a model of their own, and those of
+the RAM wrappers are described below. ``make test`` runs the test list in
+the simulator with assertions on, and ``make coverage`` runs most of it again
+under Verilator for line, branch and cover-point figures (see the coverage
+README for the runs it takes and leaves out).
 
 Test names below are those of the test list and of the host tests. A unit
 testbench is named by its unit.
@@ -103,6 +104,88 @@ Features
      - ``reset_traffic``, ``reset_mid_traffic``, ``soak``, and the ready
        assertions of the host interface and the bound checker in every test
      - ``cover_reset_under_traffic``, ``cover_reset_with_verdict``
+
+RAM wrapper testbenches
+-----------------------
+
+The unit testbenches ``jt_ram_1rw``, ``jt_ram_1r1w`` and ``jt_shp_ram_fast``
+check the RAM wrappers against an array model of their own, written from the
+wrappers' port descriptions. Each one instantiates its wrapper at several
+sizes, so the flop form and every macro arrangement run side by side in one
+simulation. The macros run on the project's simulation models, whose read
+output is unknown after every cycle without a read and, for the one-port
+macro, shows the old word of the written row after a write.
+
+The model scores ``read_data`` as follows:
+
+- ``jt_ram_1rw`` and ``jt_ram_1r1w``: at the third unheld edge counted from
+  the read edge, ``read_data`` must equal the word the address held at the
+  read edge. At every held edge it must keep its value. A read is taken only
+  at an unheld edge, and a write at any edge. In ``jt_ram_1rw`` a write takes
+  the port and a read of the same cycle is lost. In ``jt_ram_1r1w`` a read and
+  a write of one address at one edge return the old word.
+- ``jt_shp_ram_fast``: after every read edge ``read_data`` must equal the word
+  before that edge's write, and it must keep its value until the next read.
+  Writes change only the bits set in ``write_mask``.
+- Every comparison uses ``!==``, so an unknown bit fails. Bits not written
+  since the start are not compared.
+- A reset drops the reads in flight, which are not scored. We take the array
+  to keep its contents across a reset, as the interface specification states
+  for the memories (Reset).
+
+Each bench runs the same phases on every size:
+
+- Every address is written, then read back to back, then read from the top
+  under random holds (with writes of the neighboring addresses in
+  ``jt_ram_1r1w`` and ``jt_shp_ram_fast``).
+- A sweep takes every hold length from 0 to 6 cycles before the second
+  unheld edge and, independently, before the take, with 0 to 4 held cycles
+  after the take (245 cases). The cycles after the read (and in
+  ``jt_ram_1r1w`` the read cycle too) carry writes of one of five patterns:
+  none, the read address, another row of the same bank, another bank, or a
+  mix. The second edge and the take edge often carry the next read.
+  ``jt_shp_ram_fast`` instead sweeps 0 to 6 cycles between reads under seven
+  write patterns, which add partial masks and another entry of the same macro
+  row (196 cases).
+- 200 cases put a read and a write in one cycle, followed by reads of the
+  addresses involved.
+- Random traffic runs in spells of 400 cycles, each with a hold rate of 0,
+  10, 30, 60 or 90%, drawn read and write rates, and either a few hot
+  addresses (bank edges among them) or the whole range. ``+CYCLES`` sets its
+  length (20,000 by default).
+- Eight resets are asserted with reads in flight, each followed by an access
+  in the first cycle after the reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Flop sizes
+     - Macro sizes (depth x width)
+   * - ``jt_ram_1rw``
+     - 64x39, 105x39
+     - 2048x39 (one macro), 2048x78 (two columns), 128x40 (two columns of a
+       partly used bank), 8192x39 (four banks), 6144x40 (three banks of two
+       columns), 3000x20 (two banks, the second partly used)
+   * - ``jt_ram_1r1w``
+     - 32x64, 64x64
+     - 64x74 (two columns), 256x64 (four banks), 100x50 (two banks, the
+       second partly used), 1024x100 (16 banks of two columns), 200x130 (four
+       banks of three columns, the last bank partly used)
+   * - ``jt_shp_ram_fast``
+     - 64x16, 256x16
+     - 1024x7 (eight entries a row, two macros), 512x13 (four a row, two
+       macros), 2048x11 (four a row, eight macros), 256x24 (two a row, two
+       macros), 128x64 (one a row, two macros), 200x40 (one a row, four
+       macros, the last partly used)
+
+Note that ``fakeregfile_64x64`` holds exactly 4,096 bits, so no size above
+the flop limit fits in one macro of the one-read one-write wrappers.
+
+The test list runs each bench on seeds 1 and 2, on seed 3 with 200,000
+random cycles, and on seed 11 from an unknown start (``+FOUR_STATE``). A
+bench prints ``<test>: PASSED`` at the end. It fails on any error, on a size
+that scored fewer than 1,000 reads, and at its cycle watchdog.
 
 Cover points
 ------------
