@@ -69,9 +69,10 @@ done; \
 exit $$status
 endef
 
-# The smoke test runs on the synthesized and on the routed netlist from unknown
-# register and memory contents, and the shell checks the control outputs after
-# reset. JT_NETLIST leaves out the testbench backdoors, which name RTL hierarchy.
+# The block's gate-level tests run on the synthesized and on the routed netlist
+# from unknown register and memory contents, and the shell checks the control
+# outputs after reset. JT_NETLIST leaves out the testbench backdoors, which name
+# RTL hierarchy.
 define pnr_gates
 rm -rf $($(1)_GATES)
 mkdir -p $($(1)_GATES)
@@ -80,22 +81,24 @@ for netlist in synthesized routed; do \
   case $$netlist in synthesized) source=$($(1)_NETLIST) ;; routed) source=$($(1)_RESULTS)/6_final.v ;; esac; \
   mkdir -p $($(1)_GATES)/$$netlist; \
   sed 's/^module $($(1)_TOP) *(/module $($(1)_TOP)_netlist(/' $$source >$($(1)_GATES)/$$netlist/$($(1)_TOP)_netlist.v; \
-  log=$($(1)_GATES)/$$netlist/smoke.log; \
-  result=0; \
-  grep -q '^module $($(1)_TOP)_netlist(' $($(1)_GATES)/$$netlist/$($(1)_TOP)_netlist.v || result=1; \
-  (cd $($(1)_GATES)/$$netlist && exec poppy sim -DJT_NETLIST $(CURDIR)/$($(1)_PACKAGE) \
-    $(CURDIR)/dv/gates/$($(1)_TOP)_netlist_shell.sv $($(1)_TOP)_netlist.v $(MACRO_MODELS:%=$(CURDIR)/%) \
-    $(ASAP7_CELL_MODELS) $($(1)_BENCH) -nospecify --seed 1 +TEST=smoke) >$$log 2>&1 || result=1; \
-  grep -q '^\(ERROR\|FATAL\):' $$log && result=1; \
-  grep -q '^smoke: PASSED' $$log || result=1; \
-  grep -q '^netlist shell: control outputs known' $$log || result=1; \
-  if [ $$result -eq 0 ]; then \
-    echo "gate-level smoke test, $$netlist netlist: PASS"; \
-  else \
-    status=1; \
-    echo "gate-level smoke test, $$netlist netlist: FAIL"; \
-    tail -n 20 $$log; \
-  fi; \
+  for test in $($(1)_GATE_TESTS); do \
+    log=$($(1)_GATES)/$$netlist/$$test.log; \
+    result=0; \
+    grep -q '^module $($(1)_TOP)_netlist(' $($(1)_GATES)/$$netlist/$($(1)_TOP)_netlist.v || result=1; \
+    (cd $($(1)_GATES)/$$netlist && exec poppy sim -DJT_NETLIST $(CURDIR)/$($(1)_PACKAGE) \
+      $(CURDIR)/dv/gates/$($(1)_TOP)_netlist_shell.sv $($(1)_TOP)_netlist.v $(MACRO_MODELS:%=$(CURDIR)/%) \
+      $(ASAP7_CELL_MODELS) $($(1)_BENCH) -nospecify --seed 1 +TEST=$$test) >$$log 2>&1 || result=1; \
+    grep -q '^\(ERROR\|FATAL\):' $$log && result=1; \
+    grep -q "^$$test: PASSED" $$log || result=1; \
+    grep -q '^netlist shell: control outputs known' $$log || result=1; \
+    if [ $$result -eq 0 ]; then \
+      echo "gate-level $$test test, $$netlist netlist: PASS"; \
+    else \
+      status=1; \
+      echo "gate-level $$test test, $$netlist netlist: FAIL"; \
+      tail -n 20 $$log; \
+    fi; \
+  done; \
 done; \
 exit $$status
 endef
@@ -126,6 +129,7 @@ PNR_EQUIV = $(PNR_BUILD)/equiv
 PNR_EQUIV_EDIT =
 PNR_GATES = $(PNR_BUILD)/gates
 PNR_PACKAGE = rtl/jt_pkg.sv
+PNR_GATE_TESTS = smoke
 PNR_BENCH = -F $(CURDIR)/$(TB_LIST) $(CURDIR)/dv/tb/jt_regs_dpi.c --c-include $(CURDIR)/sw \
   --top tb $(addprefix -G,$(PARAMS_1k))
 
@@ -168,6 +172,7 @@ SHP_PNR_EQUIV = $(SHP_PNR_BUILD)/equiv
 SHP_PNR_EQUIV_EDIT = -e "s|^threads: .*|threads: $(PNR_THREADS)|"
 SHP_PNR_GATES = $(SHP_PNR_BUILD)/gates
 SHP_PNR_PACKAGE = rtl/shaper/jt_shp_pkg.sv
+SHP_PNR_GATE_TESTS = smoke
 SHP_PNR_BENCH = -F $(CURDIR)/$(SHP_TB_LIST) --top tb_shp $(addprefix -G,$(SHP_PNR_PARAMS)) \
   $(addprefix -DJT_NETLIST_,$(SHP_PNR_PARAMS))
 
@@ -205,6 +210,9 @@ ACL_PNR_EQUIV = $(ACL_PNR_BUILD)/equiv
 ACL_PNR_EQUIV_EDIT = -e "s|^threads: .*|threads: $(PNR_THREADS)|"
 ACL_PNR_GATES = $(ACL_PNR_BUILD)/gates
 ACL_PNR_PACKAGE = rtl/acl/jt_acl_pkg.sv
+# four_state sends keys before the host writes anything, so its first results
+# carry the global default's reset value.
+ACL_PNR_GATE_TESTS = smoke four_state
 ACL_PNR_BENCH = -F $(CURDIR)/$(ACL_TB_LIST) --top tb_acl $(addprefix -G,$(ACL_PNR_PARAMS)) \
   $(addprefix -DJT_NETLIST_,$(ACL_PNR_PARAMS))
 
