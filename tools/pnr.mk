@@ -16,7 +16,9 @@ $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   -o $($(1)_RESULTS)/1_2_yosys.v -o $($(1)_RESULTS)/1_2_yosys.sdc
 endef
 
-# The three steps run even where one fails, so that each reports.
+# The three steps run even where one fails, so that each reports. The target
+# that calls this starts the line with +, because make does not see a $(MAKE)
+# inside a call and would neither run it under -n nor pass it the job server.
 define pnr_steps
 @status=0; \
 for step in $(1)-layout $(1)-equiv $(1)-gates; do \
