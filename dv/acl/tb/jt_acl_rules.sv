@@ -305,9 +305,15 @@ class jt_acl_rule_gen;
     while (rules.size() < count) begin
       tb_rule_t drawn[$];
       int order[$];
+      int weights[$];
       repeat (count - rules.size() + count / 8 + 1) drawn.push_back(random_rule());
-      foreach (drawn[i]) order.push_back(i);
-      order.rsort(i) with (weight(drawn[i]));
+      // Each weight is drawn once, in order, before the sort. Some simulators evaluate a sort's
+      // with expression at every compare, and a random key there breaks the sort.
+      foreach (drawn[i]) begin
+        order.push_back(i);
+        weights.push_back(weight(drawn[i]));
+      end
+      order.rsort(i) with (weights[i]);
       foreach (order[k]) begin
         tb_rule_t rule = drawn[order[k]];
         bit covered = 0;
