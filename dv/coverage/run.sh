@@ -13,6 +13,7 @@ if [ "${1:-}" = --one ]; then
   case $build in
     unit/*) binary=$output/build/unit-${build#unit/}/Vtb_${build#unit/} ;;
     shp_*) binary=$output/build/$build/Vtb_shp && set -- "+TEST=$name" "$@" ;;
+    acl_*) binary=$output/build/$build/Vtb_acl && set -- "+TEST=$name" "$@" ;;
     *) binary=$output/build/$build/Vtb && set -- "+TEST=$name" "$@" ;;
   esac
   start=$(date +%s)
@@ -65,6 +66,13 @@ if [ "${1:-}" = --build ]; then
       # shellcheck disable=SC2086
       set -- $params -F rtl/shaper/jt_shp_sim.f -F "$SHP_TB_LIST"
       ;;
+    acl_small | acl_reduced)
+      top=tb_acl
+      params=$PARAMS_acl_small
+      [ "$build" = acl_small ] || params=$PARAMS_acl_reduced
+      # shellcheck disable=SC2086
+      set -- $params -F rtl/acl/jt_acl_sim.f -F "$ACL_TB_LIST"
+      ;;
     # Unit file lists are rewritten relative to the repository, so that an RTL file has one
     # name in every build and its points merge with those of the top level.
     unit/*)
@@ -94,13 +102,14 @@ if [ "${1:-}" = --build ]; then
   exit 0
 fi
 
-[ $# -eq 4 ] || { echo "usage: $0 policer|shaper LIST OUTPUT_FOLDER JOBS" >&2; exit 2; }
+[ $# -eq 4 ] || { echo "usage: $0 policer|shaper|acl LIST OUTPUT_FOLDER JOBS" >&2; exit 2; }
 block=$1
 list=$2
 jobs=$4
 case $block in
   policer)
     builds_run='small|1k'
+    long_runs='^[^ ]* (1k|unit/[^ ]*) '
     rtl_pattern='rtl/jt_[A-Za-z0-9_]+[.]sv'
     rtl_files=$(echo rtl/jt_*.sv)
     waivers=dv/coverage/jt_coverage.vlt
@@ -111,6 +120,7 @@ case $block in
     ;;
   shaper)
     builds_run='shp_small|shp_1k'
+    long_runs='^[^ ]* (shp_1k|unit/[^ ]*) '
     rtl_pattern='rtl/shaper/jt_shp_[A-Za-z0-9_]+[.]sv'
     rtl_files=$(echo rtl/shaper/jt_shp_*.sv)
     waivers=dv/coverage/jt_coverage.vlt
@@ -118,6 +128,19 @@ case $block in
     cover_files=$(echo rtl/shaper/bind/*.sv)
     groups='held_cg commit_cg pause_cg backlog_cg'
     misses=dv/coverage/jt_shp_misses.list
+    ;;
+  acl)
+    builds_run='acl_small|acl_reduced'
+    # The edits of the reduced build run longest, then the other edit runs and the unit benches.
+    long_runs='^(edit_random|row_reuse) acl_reduced [0-9]
+^(edit_[a-z]+|swap_spill|row_reuse) |^[^ ]* unit/'
+    rtl_pattern='rtl/acl/jt_acl_[A-Za-z0-9_]+[.]sv'
+    rtl_files=$(echo rtl/acl/jt_acl_*.sv)
+    waivers=dv/coverage/jt_coverage.vlt
+    skips=dv/coverage/jt_acl_skip.list
+    cover_files=$(echo rtl/acl/bind/*.sv)
+    groups='walk_cg gather_cg match_cg command_cg meeting_cg hold_cg'
+    misses=dv/coverage/jt_acl_misses.list
     ;;
   *) echo "unknown block $block" >&2; exit 2 ;;
 esac
@@ -186,9 +209,15 @@ awk -v skipped="$output/skipped.txt" -v selected="$output/jobs.txt" -v builds="^
   END { exit bad }' "$skips" "$list"
 touch "$output/skipped.txt" "$output/jobs.txt"
 
-# The 1k builds and the unit benches hold the longest runs, so they start first.
-long='^[^ ]* \(1k\|shp_1k\|unit/[^ ]*\) '
-{ grep "$long" "$output/jobs.txt" || true; grep -v "$long" "$output/jobs.txt" || true; } >"$output/order.txt"
+# The longest runs start first, in the order of the block's patterns, and the rest keep the
+# order of the list.
+awk -v patterns="$long_runs" '
+  BEGIN { count = split(patterns, pattern, "\n") }
+  {
+    rank = count + 1
+    for (i = count; i >= 1; i--) if ($0 ~ pattern[i]) rank = i
+    print rank "\t" $0
+  }' "$output/jobs.txt" | sort -s -n -k1,1 | cut -f2- >"$output/order.txt"
 mv "$output/order.txt" "$output/jobs.txt"
 cat "$output/skipped.txt"
 [ -s "$output/jobs.txt" ] || { echo "no run selected from $list"; exit 1; }
@@ -229,10 +258,18 @@ echo "$passed passed, $((total - passed)) failed"
 # Lines come from the lcov records, one per source line. Branches are the arms of every if,
 # else, case item and ?: in the raw data, because the lcov records list plain statement blocks as
 # branches too. A point seen in several builds is counted once, by file, line, column and arm,
-# and a cover point once by name. A record of any other form fails the target.
+# and a cover point once by name. A cover property is named by its file and label, because the
+# ACL's checkers reuse labels. A record of any other form fails the target.
 # shellcheck disable=SC2086
 properties=$(awk '
-  /cover property/ { print (label != "" ? label : "unnamed " FILENAME ":" FNR); label = ""; next }
+  /cover property/ {
+    checker = FILENAME
+    sub(/^.*\//, "", checker)
+    sub(/[.]sv$/, "", checker)
+    print (label != "" ? checker "." label : "unnamed " FILENAME ":" FNR)
+    label = ""
+    next
+  }
   { label = "" }
   /^[ \t]*[A-Za-z_][A-Za-z0-9_]*[ \t]*:[ \t]*$/ { label = $1; sub(/:$/, "", label) }
 ' $cover_files)
@@ -294,7 +331,10 @@ awk -v minimum="${COVERAGE_MIN:?}" -v output="$output" -v rtl_files="$rtl_files"
     next
   }
   field["t"] == "covergroup" || field["t"] == "user" {
-    point = (field["t"] == "user") ? "cover." field["o"] : field["h"]
+    checker = field["f"]
+    sub(/^.*\//, "", checker)
+    sub(/[.]sv$/, "", checker)
+    point = (field["t"] == "user") ? "cover." checker "." field["o"] : field["h"]
     sub(/^__vlAnonCG_/, "", point)
     if (point !~ /^[A-Za-z0-9_]+\.[^.]/) { unparsed(); next }
     group = point
