@@ -15,6 +15,7 @@ class jt_acl_axi_host;
 
   bit write_busy;
   bit read_busy;
+  longint unsigned resets;  // counted by the environment as each reset begins
   longint unsigned writes;
   longint unsigned reads;
 
@@ -59,8 +60,9 @@ class jt_acl_axi_host;
 
   // WRITE
   // An immediate write drives its channels at once, from a falling edge; any other starts at the
-  // next rising edge. Reset ends the access with aborted set. The cycles returned are those of
-  // the address handshake and of the first cycle BVALID is high.
+  // next rising edge. Reset ends the access with aborted set, also a reset that began and ended
+  // while the access waited for its channel or for its first edge. The cycles returned are those
+  // of the address handshake and of the first cycle BVALID is high.
   task automatic write(bit [11:0] address, bit [31:0] data, bit [3:0] strobe, output bit [1:0] resp,
                        output longint response_cycle, output longint accept_cycle,
                        output bit aborted, input bit immediate = 0);
@@ -73,6 +75,7 @@ class jt_acl_axi_host;
     bit data_done = 0;
     bit ready;
     int unsigned waited = 0;
+    longint unsigned resets_before = resets;
     while (write_busy) @(posedge vif.clk);
     write_busy = 1;
     resp = 2'b11;
@@ -80,9 +83,10 @@ class jt_acl_axi_host;
     accept_cycle = -1;
     aborted = 0;
     if (!immediate) @(posedge vif.clk);
+    aborted = resets != resets_before;
 
     // REQUEST
-    forever begin
+    while (!aborted) begin
       if (!address_done && !address_on) begin
         if (address_gap == 0) begin
           address_on = 1;
@@ -180,6 +184,7 @@ class jt_acl_axi_host;
     int unsigned stall = pick_stall();
     bit ready;
     int unsigned waited = 0;
+    longint unsigned resets_before = resets;
     while (read_busy) @(posedge vif.clk);
     read_busy = 1;
     data = 0;
@@ -190,15 +195,18 @@ class jt_acl_axi_host;
     if (!immediate) begin
       @(posedge vif.clk);
       repeat (address_gap) @(posedge vif.clk);
-      vif.arvalid <= 1'b1;
-      vif.araddr  <= address;
-      vif.arprot  <= 3'($urandom);
+      aborted = resets != resets_before;
+      if (!aborted) begin
+        vif.arvalid <= 1'b1;
+        vif.araddr  <= address;
+        vif.arprot  <= 3'($urandom);
+      end
     end else begin
       vif.arvalid = 1'b1;
       vif.araddr  = address;
       vif.arprot  = 3'($urandom);
     end
-    forever begin
+    while (!aborted) begin
       @(posedge vif.clk);
       if (vif.rst_n !== 1'b1) begin
         aborted = 1;

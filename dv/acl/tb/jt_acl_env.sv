@@ -267,6 +267,7 @@ class jt_acl_env;
 
   function void enter_reset();
     resets++;
+    host.resets++;
     cut_command = null;
     if (current != null && current.clear_seen < 0 && !current.command.read) begin
       bit surely_done = current.slot >= 0 && slot_count - current.slot > busy_bound;
