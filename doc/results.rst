@@ -266,14 +266,14 @@ estimate until layout.
      - Full size (``make synth``)
      - 1,024 meters (``make synth-1k``)
    * - Worst setup slack
-     - +314.2 ps
-     - +699.4 ps
+     - +401.5 ps
+     - +686.3 ps
    * - Worst path
-     - hold input to a counter read-mux register
+     - hold input to a read-mux register of the profile memory
      - hold input to a counter macro write enable
    * - Cells
-     - 205,229
-     - 49,176
+     - 193,229
+     - 49,692
    * - Macros
      - 3,632 (48 fakeram7_2048x39, 3,584 fakeregfile_64x64)
      - 115 (3 and 112)
@@ -286,24 +286,24 @@ Worst endpoint slack by unit at full size (``make synth``):
    * - Unit
      - Slack (ps)
    * - ``jt_ing``
-     - 548.0
+     - 521.1
    * - ``jt_swp``
-     - 500.2
+     - 573.0
    * - ``jt_csr``
-     - 474.3
+     - 458.7
    * - ``jt_mem``
-     - 314.2
+     - 401.5
    * - ``jt_haz``
-     - 503.7
+     - 435.3
    * - ``jt_acc``
-     - 492.5
+     - 536.9
    * - ``jt_dec``
-     - 494.7
+     - 479.4
    * - ``jt_cnt``
-     - 465.5
+     - 481.8
 
 The same-meter loop closes in one cycle, because no endpoint of ``jt_dec`` has
-less than 494 ps of slack.
+less than 479 ps of slack.
 
 Layout
 ~~~~~~
@@ -323,25 +323,25 @@ passes.
      - Result (``make pnr``)
      - Target
    * - Nets routed
-     - 70,519 of 70,519
+     - 71,013 of 71,013
      - all
    * - Router DRC violations
      - 0
      - 0
    * - Setup slack, WC / BC
-     - +469.2 ps / +563.8 ps
+     - +487.8 ps / +587.9 ps
      - at least 0 at 3,000 ps
    * - Hold slack, WC / BC
-     - +59.4 ps / +23.6 ps
+     - +62.2 ps / +25.1 ps
      - at least 0
-   * - Hold input to 8,889 flops, setup WC / BC
-     - +469.2 ps / +576.0 ps
+   * - Hold input to 8,893 flops, setup WC / BC
+     - +487.8 ps / +601.2 ps
      - at least 0 with a 2,000 ps input delay
    * - Hold input to 230 macro enables, setup WC / BC
-     - +506.0 ps / +563.8 ps
+     - +524.3 ps / +587.9 ps
      - at least 0 with a 2,000 ps input delay
    * - Hold input, hold slack WC / BC
-     - +110.5 ps / +166.7 ps (worst of flops and macros)
+     - +65.2 ps / +146.3 ps (worst of flops and macros)
      - at least 0
    * - Paths from an input to an output
      - 0
@@ -356,9 +356,11 @@ passes.
      - both pass, control outputs known after reset
      - pass
 
-The worst setup path at WC runs from the hold input to a state register of
-``jt_dec``. The layout has 54,782 standard cells and 115 macros on a 356 um by
-356 um die, and the layout step takes about four minutes with 6 threads.
+The worst setup path at WC runs from the hold input to a register of
+``jt_haz`` that holds the decision stage's base. The hold input reaches a pin
+of every one of the 115 macros. The layout has 55,215 standard cells and 115
+macros on a 357.6 um by 357.6 um die, and the layout step took seven minutes
+with 5 threads on a shared machine.
 
 Egress shaper
 -------------
@@ -629,14 +631,14 @@ synthesized netlist, an estimate until layout.
      - 4,096 queues (``make synth-shp``)
      - 1,024 queues (``make synth-shp-1k``)
    * - Worst setup slack
-     - +1,178.6 ps
-     - +1,417.9 ps
+     - +1,034.1 ps
+     - +1,111.2 ps
    * - Worst path
-     - node calendar, a walker's re-insert queue to the list choice of the insert port
+     - queue calendar, a walker's re-insert queue to the list choice of the insert port
      - the same path
    * - Cells
-     - 377,036
-     - 141,220
+     - 396,620
+     - 142,285
    * - Macros
      - 600 fakeregfile_64x64
      - 148 fakeregfile_64x64
@@ -649,24 +651,24 @@ Worst endpoint slack by unit at 4,096 queues (``make synth-shp``):
    * - Unit
      - Slack (ps)
    * - ``jt_shp_hin``
-     - 1,615.3
+     - 1,523.2
    * - ``jt_shp_sel``
-     - 1,339.9
+     - 1,359.5
    * - ``jt_shp_mem``
-     - 1,501.6
+     - 1,554.5
    * - ``jt_shp_upd``
-     - 1,445.3
+     - 1,450.2
    * - ``jt_shp_cal``, queue calendar
-     - 1,220.8
+     - 1,034.1
    * - ``jt_shp_cal``, node calendar
-     - 1,178.6
+     - 1,074.6
    * - ``jt_shp_csr``
-     - 1,393.6
+     - 1,313.4
 
 The three loops of the plan close in one cycle: the selection loop (no
-endpoint of ``jt_shp_sel`` below 1,339 ps of slack), the node loop of
-``jt_shp_upd`` (none below 1,445 ps) and the calendar pointer walk (none of
-either calendar below 1,178 ps).
+endpoint of ``jt_shp_sel`` below 1,359 ps of slack), the node loop of
+``jt_shp_upd`` (none below 1,450 ps) and the calendar pointer walk (none of
+either calendar below 1,034 ps).
 
 Layout
 ~~~~~~
@@ -683,7 +685,7 @@ We lay out the whole block at the plan's 1,024 queues, because no reduced
 build comes under the 40,000 cells at which the requirements allow a layout at
 a reduced size or unit by unit (design review, section Egress shaper, finding
 P3). This also times the paths between the units and the ports as they are.
-The layout step takes under ten minutes with three threads.
+The layout step took twelve minutes with 5 threads on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -692,16 +694,16 @@ The layout step takes under ten minutes with three threads.
      - Result (``make pnr-shp``)
      - Target
    * - Nets routed
-     - 174,283 of 174,283
+     - 172,273 of 172,273
      - all
    * - Router DRC violations
      - 0
      - 0
    * - Setup slack, WC / BC
-     - +920.9 ps / +1,209.5 ps
+     - +995.4 ps / +1,310.1 ps
      - at least 0 at 3,000 ps
    * - Hold slack, WC / BC
-     - +52.6 ps / +10.8 ps
+     - +43.4 ps / +6.1 ps
      - at least 0
    * - Paths from an input to an output
      - 0
@@ -716,12 +718,13 @@ The layout step takes under ten minutes with three threads.
      - both pass, control outputs known after reset
      - pass
 
-The worst setup path at WC runs from the ``s_axi_arready`` register to its
-output, and the worst register-to-register path has +1,210.6 ps. The worst
-hold path at BC ends at a dequeue output. The layout has 153,928 standard
-cells and 148 macros on a 400 um by 400 um die. The node calendars'
-next-pointer and wake memories (the wake memories hold exactly 4,096 bits) and
-the walkers' re-insert queues are flops, and every other memory is on macros.
+The worst setup path at WC runs from a read-data register of the host
+interface to ``s_axi_rdata``, and the worst register-to-register path has
++1,157.7 ps. The worst hold path at BC ends at a dequeue output
+(``shp_qm_deq_queue``). The layout has 151,872 standard cells and 148 macros
+on a 398.5 um by 398.5 um die. The node calendars' next-pointer and wake
+memories (the wake memories hold exactly 4,096 bits) and the walkers'
+re-insert queues are flops, and every other memory is on macros.
 
 ``make pnr-shp SHP_PNR_SIZE=512`` runs the same steps at 512 queues, which
 also passes every criterion:
@@ -732,9 +735,9 @@ also passes every criterion:
    * - Criterion
      - Result (``make pnr-shp SHP_PNR_SIZE=512``)
    * - Setup slack, WC / BC
-     - +1,086.5 ps / +1,411.6 ps
+     - +1,098.3 ps / +1,384.5 ps
    * - Hold slack, WC / BC
-     - +48.3 ps / +15.0 ps
+     - +43.6 ps / +13.0 ps
 
 ACL lookup
 ----------
