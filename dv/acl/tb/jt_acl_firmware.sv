@@ -321,6 +321,7 @@ class jt_acl_firmware;
   int prune_limit = 256;
   int upper_bits = 5;  // most cut bits of a node above the last level
   int copied_spill = 3;  // copies in a tree with room everywhere that earn a rule the spill
+  int refine_rounds = 1;  // passes over the bits of a node, looking for a better one in each place
   bit sizing;  // builds only count copies and take no room
   int copies_of[int];
 
@@ -348,6 +349,7 @@ class jt_acl_firmware;
   int fallbacks;
   int refused[string];
   int id_reuses;  // rule IDs handed out again after an edit freed them
+  int bits_replaced;  // cut bits replaced after the greedy order
   bit recycled[int];
 
   localparam int JOURNAL_BLOCK = 0;
@@ -693,10 +695,107 @@ class jt_acl_firmware;
   endfunction
 
   // CUT BITS
-  // Greedy choice: each bit taken is the one with the least cost, twice its largest child plus
-  // the copies it makes, so that a bit that halves the rules beats one that copies them all.
-  // It stops once every child fits, or when no bit shrinks the largest child or the overflow.
+  // The bits of a node are chosen as a set, by the same cost as the greedy order below: twice
+  // the largest child plus the copies. The greedy order gives the first set, and then each bit
+  // is swapped for any other that lowers the cost without a larger largest child. This undoes
+  // bits that the order took early and that the bits after them made a poor fit.
   function void choose_bits(bit [KEY_BITS-1:0] mask, bit [KEY_BITS-1:0] value, int members[$],
+                            int depth, output int chosen[$]);
+    int candidates[$];
+    int total;
+    int largest;
+    int best;
+    int best_largest;
+    greedy_bits(mask, value, members, depth, chosen);
+    if (chosen.size() == 0) return;
+    for (int position = 0; position < KEY_BITS; position++)
+      if (!mask[position]) candidates.push_back(position);
+    spread_bits(mask, value, members, chosen, total, best_largest);
+    best = 2 * best_largest + total;
+    for (int round = 0; round < refine_rounds; round++) begin
+      bit improved = 0;
+      foreach (chosen[i])
+      foreach (candidates[c])
+      if (!(candidates[c] inside {chosen})) begin
+        int trial[$] = chosen;
+        trial[i] = candidates[c];
+        spread_bits(mask, value, members, trial, total, largest);
+        if (2 * largest + total < best && largest <= best_largest) begin
+          chosen = trial;
+          best = 2 * largest + total;
+          best_largest = largest;
+          improved = 1;
+          bits_replaced++;
+        end
+      end
+      if (!improved) break;
+    end
+  endfunction
+
+  // Rules in each child of a node cut at a set of bits, as copies in all and the largest child
+  function void spread_bits(bit [KEY_BITS-1:0] mask, bit [KEY_BITS-1:0] value, int members[$],
+                            int bits[$], output int total, output int largest);
+    int sizes[] = new[1 << bits.size()];
+    total = 0;
+    largest = 0;
+    foreach (members[m]) begin
+      int rule = members[m];
+      int fixed = 0;
+      int free = 0;
+      int source_ports[$];
+      int destination_ports[$];
+
+      // ADDRESS AND PROTOCOL BITS
+      foreach (bits[i])
+      if (bits[i] < 64 || bits[i] >= 96) begin
+        if (!pool_care_mask[rule][bits[i]]) free |= 1 << i;
+        else if (pool_care_value[rule][bits[i]]) fixed |= 1 << i;
+      end
+
+      // EVERY SUBSET OF THE FREE BITS WITH EVERY PORT PATTERN
+      port_patterns(pool[rule].src_port_low, pool[rule].src_port_high, 64, mask, value, bits,
+                    source_ports);
+      port_patterns(pool[rule].dst_port_low, pool[rule].dst_port_high, 80, mask, value, bits,
+                    destination_ports);
+      for (int subset = free;; subset = (subset - 1) & free) begin
+        foreach (source_ports[a])
+        foreach (destination_ports[b]) sizes[fixed|subset|source_ports[a]|destination_ports[b]]++;
+        if (subset == 0) break;
+      end
+    end
+    foreach (sizes[c]) begin
+      total += sizes[c];
+      if (sizes[c] > largest) largest = sizes[c];
+    end
+  endfunction
+
+  // The child index bits that a port range can take at the cut bits of one port field: a range
+  // meets a child where some port in it has the child's bits.
+  static function void port_patterns(bit [15:0] low, bit [15:0] high, int offset,
+                                     bit [KEY_BITS-1:0] mask, bit [KEY_BITS-1:0] value,
+                                     int bits[$], output int patterns[$]);
+    int slots[$];
+    patterns.delete();
+    foreach (bits[i]) if (bits[i] >= offset && bits[i] < offset + 16) slots.push_back(i);
+    for (int pattern = 0; pattern < (1 << slots.size()); pattern++) begin
+      bit [15:0] field_mask = mask[offset+:16];
+      bit [15:0] field_value = value[offset+:16];
+      int child = 0;
+      foreach (slots[j]) begin
+        field_mask[bits[slots[j]]-offset] = 1'b1;
+        field_value[bits[slots[j]]-offset] = pattern[j];
+        if (pattern[j]) child |= 1 << slots[j];
+      end
+      if (jt_acl_region::first_in_range(low, high, field_mask, field_value) >= 0)
+        patterns.push_back(child);
+    end
+  endfunction
+
+  // GREEDY ORDER
+  // Each bit taken is the one with the least cost, twice its largest child plus the copies it
+  // makes, so that a bit that halves the rules beats one that copies them all. It stops once
+  // every child fits, or when no bit shrinks the largest child or the overflow.
+  function void greedy_bits(bit [KEY_BITS-1:0] mask, bit [KEY_BITS-1:0] value, int members[$],
                             int depth, output int chosen[$]);
     int max_bits = 8;
     int pair_rule[$];
@@ -1261,15 +1360,18 @@ class jt_acl_firmware;
     int mark = journal_kind.size();
     int ordered[$];
     int planned_entry[bit [12:0]];
+    int room;
 
     // SPILL CHOICE
-    // Spill rules the list keeps stay there. The rest of the quota goes to wildcard-heavy rules
-    // and to rules that a tree with room everywhere copies often, the most copied first and
-    // the least specific first among equals.
+    // Spill rules the list keeps stay there. The rest of the quota, as far as free entries
+    // allow, goes to wildcard-heavy rules and to rules that a tree with room everywhere copies
+    // often, the most copied first and the least specific first among equals.
     spilled_ids(list, kept);
     foreach (target.rules[i])
     if (kept.exists(target.rules[i].rule_id)) spilled[target.rules[i].rule_id] = 1;
-    if (spilled.size() < spill_quota) begin
+    room = spilled.size() + spill_free.size();
+    if (room > spill_quota) room = spill_quota;
+    if (spilled.size() < room) begin
       int tree[$];
       int none[$];
       make_pool(target, null);
@@ -1286,7 +1388,7 @@ class jt_acl_firmware;
       ordered.sort(position) with (jt_acl_region::specificity(pool[position]));
       ordered.rsort(position) with (copies_of[position]);
       foreach (ordered[i]) begin
-        if (spilled.size() >= spill_quota) break;
+        if (spilled.size() >= room) break;
         spilled[pool[ordered[i]].rule_id] = 1;
       end
     end
@@ -1313,7 +1415,7 @@ class jt_acl_firmware;
       pool_positions(target, spilled, tree);
       built = build_tree(0, list, '0, '0, tree, none);
       if (built != null) break;
-      if (!overflow() || spilled.size() >= spill_quota) break;
+      if (!overflow() || spilled.size() >= room) break;
       foreach (failure_ids[i]) begin
         int position = target.find(failure_ids[i]);
         if (position < 0 || spilled.exists(failure_ids[i])) continue;
