@@ -13,6 +13,8 @@ class jt_acl_edit_key_source extends jt_acl_key_source;
   tb_key_t hot[$];
   int focus_percent = 70;
   int hot_percent = 45;
+  int disabled_lists[$];  // lists never loaded, so disabled from reset on
+  int disabled_percent;
   longint stale_keys;  // keys whose row holds a matching valid way outside the leaf's mask
 
   function new(tb_build_t build, jt_acl_firmware firmware, jt_acl_rule_gen gen);
@@ -65,6 +67,8 @@ class jt_acl_edit_key_source extends jt_acl_key_source;
       key = gen.random_key(8'($urandom_range(build.num_lists, 255)));
       return key;
     end
+    if (disabled_lists.size() > 0 && $urandom_range(0, 99) < disabled_percent)
+      return gen.random_key(8'(disabled_lists[$urandom_range(0, disabled_lists.size() - 1)]));
     list = (focus_list >= 0 && $urandom_range(0, 99) < focus_percent) ? focus_list :
         lists[$urandom_range(0, lists.size() - 1)];
     if (list == focus_list && hot.size() > 0 && $urandom_range(0, 99) < hot_percent)
@@ -145,6 +149,41 @@ class jt_acl_exact_observer extends jt_acl_observer;
   endfunction
 endclass
 
+// RULE MODEL OF THE EDITS UNDER TRAFFIC
+// Each result is checked against the GLOBAL_DEFAULT value that the register model gives it,
+// because the value may change while keys are in flight. After a reset the model starts again
+// from the reset state, with every list disabled and no edit open.
+class jt_acl_edit_rule_model extends jt_acl_rule_model;
+  jt_acl_env env;
+  int disabled_lists[$];
+  longint change_slots[$];  // unheld cycles before each GLOBAL_DEFAULT change
+  longint across_range;  // out-of-range keys in flight across a change
+  longint across_disabled;  // keys of disabled lists in flight across a change
+
+  function new(jt_acl_env env);
+    super.new(env.build);
+    this.env = env;
+  endfunction
+
+  virtual function void result_seen(tb_key_t key, longint slot, tb_result_t result);
+    global_default = env.global_default_last_unheld;
+    while (change_slots.size() > 0 && change_slots[0] <= slot) void'(change_slots.pop_front());
+    if (change_slots.size() > 0 && change_slots[0] < env.slot_count) begin
+      if (key.list >= build.num_lists) across_range++;
+      else if (int'(key.list) inside {disabled_lists}) across_disabled++;
+    end
+    super.result_seen(key, slot, result);
+  endfunction
+
+  function void restart();
+    windows.delete();
+    foreach (settled[list]) begin
+      settled[list] = new();
+      latest[list]  = settled[list];
+    end
+  endfunction
+endclass
+
 // EDIT TEST BASE
 virtual class jt_acl_edit_test extends jt_acl_test_base;
   string name;
@@ -163,6 +202,18 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
   longint writes;
   int order_errors;
 
+  // RESETS AND GLOBAL DEFAULT CHANGES
+  jt_acl_edit_rule_model edit_model;
+  jt_acl_firmware retired[$];  // firmware models of the lists before each reset
+  int reset_every;  // one edit in reset_every is cut by a reset, none if zero
+  int global_gap;  // mean cycles between GLOBAL_DEFAULT writes, none if zero
+  bit global_on;
+  bit global_due;
+  longint global_writes;
+  longint edits_cut;
+  int lists_reloaded;
+  int lists_dropped;  // lists that did not fit as whole lists after a reset
+
   function new(string name, jt_acl_env env);
     super.new(env);
     this.name = name;
@@ -177,7 +228,8 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
     this.base_rules = base_rules;
     firmware = new(env.build);
     gen = new();
-    model = new(env.build);
+    edit_model = new(env);
+    model = edit_model;
     shadow = new(env.build);
     source = new(env.build, firmware, gen);
     firmware.spill_quota = env.build.spill_entries / spill_lists;
@@ -187,6 +239,9 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
     env.observers.push_back(model);
     env.key_source = source;
     for (int list = 0; list < this.lists_used; list++) source.lists.push_back(list);
+    for (int list = this.lists_used; list < env.build.num_lists && list < this.lists_used + 2; list++)
+      source.disabled_lists.push_back(list);
+    edit_model.disabled_lists = source.disabled_lists;
     env.wait_released();
 
     global_default = 16'($urandom);
@@ -213,22 +268,134 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
     env.hold_percent = plusarg("HOLD", 0);
     traffic = $sformatf("under full traffic (an idle slot in %0d, holds starting in %0d%%)",
                         env.idle_every, env.hold_percent);
+    reset_every = plusarg("RESET_EVERY", 0);
+    global_gap = plusarg("GLOBAL_GAP", 0);
+    source.disabled_percent = plusarg("DISABLED", 0);
+    if (global_gap > 0) begin
+      global_on = 1;
+      fork
+        global_timer();
+      join_none
+    end
   endfunction
+
+  // GLOBAL_DEFAULT CHANGES
+  // The host port takes one write at a time and the edits keep it busy, so a change falls due
+  // at a random time and goes in before the next write command of the edit under way.
+  task global_timer();
+    while (global_on) begin
+      env.wait_cycles($urandom_range(global_gap / 2, 3 * global_gap / 2));
+      global_due = 1;
+      while (global_due && global_on) @(posedge env.vif.clk);
+    end
+  endtask
+
+  task global_write();
+    bit [1:0] response;
+    global_due = 0;
+    env.write_register(REG_GLOBAL_DEFAULT, $urandom, response);
+    if (response == 2'b11) return;
+    require(response == 2'b00, "GLOBAL_DEFAULT write refused");
+    edit_model.change_slots.push_back(env.slot_count);
+    global_writes++;
+  endtask
+
+  // RESET IN AN EDIT
+  // A fresh firmware model of the same policy, for the tables as a reset leaves them.
+  function jt_acl_firmware fresh_firmware();
+    jt_acl_firmware next = new(env.build);
+    next.name = firmware.name;
+    next.spill_quota = firmware.spill_quota;
+    next.spill_specificity = firmware.spill_specificity;
+    next.prune_limit = firmware.prune_limit;
+    next.upper_bits = firmware.upper_bits;
+    next.copied_spill = firmware.copied_spill;
+    next.refine_rounds = firmware.refine_rounds;
+    return next;
+  endfunction
+
+  // After a reset every list is disabled, spill entries are invalid and the memories keep
+  // their contents. Both models start again from there, and the lists are loaded anew as whole
+  // lists under traffic.
+  task recover();
+    jt_acl_firmware old = firmware;
+    bit [255:0] data;
+    bit slverr;
+    env.wait_released();
+    edit_model.restart();
+    retired.push_back(old);
+    firmware = fresh_firmware();
+    shadow = new(env.build);
+    source.firmware = firmware;
+
+    // STATE AFTER RESET
+    for (int list = 0; list < lists_used; list++) begin
+      env.read_entry(TABLE_ROOT, list, data, slverr);
+      require(!slverr && data[122] == 1'b0, $sformatf("list %0d enabled after reset", list));
+    end
+    for (int entry = 0; entry < env.build.spill_entries; entry++) begin
+      env.read_entry(TABLE_SPILL, entry, data, slverr);
+      require(!slverr && data[0] == 1'b0, $sformatf("spill entry %0d valid after reset", entry));
+    end
+
+    // RELOAD
+    for (int list = 0; list < lists_used; list++) begin
+      jt_acl_rule_list rules = old.lists[list];
+      jt_acl_edit edit;
+      if (rules.rules.size() == 0 && !rules.enabled) continue;
+      // A list that no longer fits as a whole stays disabled and empty, and the edits go on
+      // from there.
+      edit = firmware.load_list(list, rules.rules, rules.actions, rules.default_result, "reload");
+      if (edit == null) begin
+        $display("%s: list %0d of %0d rules not loaded again after reset: %s", name, list,
+                 rules.rules.size(), firmware.failure);
+        lists_dropped++;
+        continue;
+      end
+      lists_reloaded++;
+      issue(edit, 0, 0);
+      if (!rules.enabled) issue(firmware.set_enable(list, 0), 0, 0);
+    end
+  endtask
 
   // ONE EDIT
   // The image after the edit is checked against the new list, every write is replayed on a
   // copy of the image before it to check the order, and then the writes go to the device.
-  task issue(jt_acl_edit edit, bit counted = 0);
+  // With a reset armed, the reset falls at a random point from the acceptance of a random
+  // write on, and the writes after it are not sent.
+  task issue(jt_acl_edit edit, bit counted = 0, bit may_reset = 1);
     bit slverr;
+    longint resets = env.resets;
+    int cut_after = -1;
+    bit reset_done = 0;
     if (edit == null) return;
     check_image(edit);
     source.set_focus(edit);
     check_order(edit, source.hot);
     model.register(edit);
+    if (may_reset && reset_every > 0 && edit.commands.size() > 0 &&
+        $urandom_range(1, reset_every) == 1)
+      cut_after = $urandom_range(0, edit.commands.size() - 1);
     foreach (edit.commands[i]) begin
+      if (global_due) global_write();
+      if (env.resets != resets) break;
       env.command(edit.commands[i], slverr);
-      if (slverr)
+      if (slverr && env.resets == resets)
         env.fail($sformatf("%s edit of list %0d: write %0d refused", edit.kind, edit.list, i));
+      if (i == cut_after)
+        fork
+          begin
+            env.wait_cycles($urandom_range(0, 3 * env.latency));
+            env.reset_dut($urandom_range(1, 8));
+            reset_done = 1;
+          end
+        join_none
+    end
+    if (cut_after >= 0) begin
+      while (!reset_done) @(posedge env.vif.clk);
+      edits_cut++;
+      recover();
+      return;
     end
     if (!counted) return;
     if (done.exists(edit.kind)) done[edit.kind]++;
@@ -428,6 +595,9 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
     require(model.quiet(), "commands registered with the rule model never took their slots");
     require(model.errors == 0, $sformatf("%0d rule model errors", model.errors));
     require(firmware.errors == 0, $sformatf("%0d firmware model errors", firmware.errors));
+    foreach (retired[i])
+      require(retired[i].errors == 0, $sformatf("%0d firmware model errors before reset %0d",
+                                                retired[i].errors, i + 1));
     require(order_errors == 0, $sformatf("%0d write-order errors in the image", order_errors));
     require(env.sb.unknown_results == 0, "a lookup met an unwritten entry");
   endfunction
@@ -444,6 +614,31 @@ virtual class jt_acl_edit_test extends jt_acl_test_base;
              name, refused, firmware.relocations, firmware.splits, firmware.fallbacks,
              firmware.id_reuses);
     model.report(name);
+    if (reset_every > 0)
+      $display("%s: %0d edits cut by a reset, %0d lists loaded again after them and %0d left disabled because they no longer fit as whole lists",
+               name, edits_cut, lists_reloaded, lists_dropped);
+    if (global_gap > 0)
+      $display("%s: %0d GLOBAL_DEFAULT writes, %0d out-of-range and %0d disabled-list keys in flight across one",
+               name, global_writes, edit_model.across_range, edit_model.across_disabled);
+  endfunction
+
+  // Counts of the options, once the traffic has stopped
+  function void option_checks();
+    if (reset_every > 0) begin
+      require(edits_cut > 0, "no edit was cut by a reset");
+      require(lists_dropped * 10 <= lists_reloaded, $sformatf(
+              "%0d lists left disabled after resets, %0d loaded again", lists_dropped,
+              lists_reloaded));
+    end
+    if (global_gap > 0) begin
+      require(global_writes > 0, "no GLOBAL_DEFAULT write");
+      if (env.build.num_lists < 256)
+        require(edit_model.across_range > 0,
+                "no out-of-range key in flight across a GLOBAL_DEFAULT change");
+      if (source.disabled_percent > 0)
+        require(edit_model.across_disabled > 0,
+                "no key of a disabled list in flight across a GLOBAL_DEFAULT change");
+    end
   endfunction
 endclass
 
@@ -470,9 +665,11 @@ class jt_acl_edit_random_test extends jt_acl_edit_test;
       end
       issue(edit, 1);
     end
+    global_on = 0;
     env.stop_traffic();
     final_checks();
     report();
+    option_checks();
     require(edits >= count / 2, $sformatf("only %0d of %0d edits could be placed", edits, count));
     require(model.checked_in_window > 0, "no result was checked during an edit");
   endtask
@@ -1053,12 +1250,38 @@ class jt_acl_capacity_test extends jt_acl_edit_test;
       levels = {levels, $sformatf(" %0d", sizing.blocks[level].used)};
     $display("%s: set of %0d rules placed: %0d in the tree, %0d in the spill, %0d leaves to depth %0d",
              name, size, size - spilled, spilled, leaves, depth);
-    $display("%s: set of %0d rules uses %0d of %0d rows (%0d of %0d ways), level entries%s of %0d each, %0d writes",
+    $display("%s: set of %0d rules uses %0d of %0d rows (%0d of %0d ways), level entries%s of %0d each, %0d writes, %0d cut bits replaced after the greedy order",
              name, size, sizing.rows_in_use(), sizing.build.rows, sizing.ways_in_use(),
              sizing.build.rows * sizing.build.ways, levels, sizing.build.level_size,
-             edit.commands.size());
+             edit.commands.size(), sizing.bits_replaced);
     $display("%s: set of %0d rules has %0.2f bucket copies per tree rule, and %0d tree rules are in no bucket because better rules cover them wherever they match",
              name, size, real'(copies) / real'(size - spilled), size - spilled - bucketed(sizing));
+    copy_spread(sizing, size);
+  endfunction
+
+  // Tree rules by their number of bucket copies, in classes of powers of two, and the copies
+  // each class takes
+  function void copy_spread(jt_acl_firmware sizing, int size);
+    jt_acl_tree_node leaves[$];
+    int copies_of[bit [12:0]];
+    int rules_in[12];
+    int copies_in[12];
+    string text = "";
+    sizing.collect_leaves(sizing.roots[0], leaves);
+    foreach (leaves[l])
+    for (int way = 0; way < sizing.build.ways; way++)
+    if (leaves[l].way_mask[way]) copies_of[leaves[l].ways[way].rule_id]++;
+    foreach (copies_of[id]) begin
+      int level = 0;
+      while (level < 11 && (2 << level) <= copies_of[id]) level++;
+      rules_in[level]++;
+      copies_in[level] += copies_of[id];
+    end
+    foreach (rules_in[level])
+    if (rules_in[level] > 0)
+      text = {text, $sformatf(" %0d+: %0d rules, %0d copies;", 1 << level, rules_in[level],
+                              copies_in[level])};
+    $display("%s: set of %0d rules by copies:%s", name, size, text);
   endfunction
 
   function int bucketed(jt_acl_firmware sizing);
