@@ -292,7 +292,8 @@ hunting faults in ordinary operation, at limits, errors and mode changes, and
 against the budgets. Once the RTL was integrated, a second reviewer who had
 not worked on it read it against the specification and ran a random bench of
 its own against all three builds and four other parameter sets (A6 to A8).
-Test names are those of ``dv/acl/tests.list``.
+Test names are those of ``dv/acl/tests.list``, and of ``dv/tests.list`` for
+the wrapper benches.
 
 .. list-table::
    :header-rows: 1
@@ -344,8 +345,12 @@ Test names are those of ``dv/acl/tests.list``.
      - medium
      - ``GLOBAL_DEFAULT`` resets to zero, stated in the register table.
      - ``first_cycle`` (a key in the first cycle after reset, also from a
-       four-state start), ``four_state``. No gate-level run of the ACL exists
-       yet.
+       four-state start), ``four_state``, and at gate level ``smoke`` and
+       ``four_state`` on the synthesized and routed netlists of the reduced
+       build from X (``make pnr-acl``), whose netlist shell requires every
+       control output and the first result after reset known. A planted
+       unreset default on a copy of the RTL passed ``smoke`` and failed
+       ``four_state`` there, which is why both run.
    * - A5
      - Readback data could arrive after status showed the command done: with
        the hold raised between the home stage and the capture, firmware saw
@@ -357,18 +362,29 @@ Test names are those of ``dv/acl/tests.list``.
        STATUS and READ0 to READ7 read back to back), the exact ``STATUS``
        check of the testbench in every test
    * - A6
-     - The RAM wrappers take a macro's read word at the next unheld edge,
-       which a hold can put several cycles after the read, while the macro
-       is not enabled. The platform's own macro model drives its output
-       unknown in every cycle without enable, and with it the reduced build
-       gave 8,966 wrong results in a bench with holds.
-     - medium
-     - The project's macro model keeps the read word while the macro is not
-       enabled, and the model and the microarchitecture notes state that the
-       wrappers rely on it. A macro without that property needs a capture
-       register in the wrapper, which the known issues list.
-     - ``holds``, ``hold_flight`` and ``random`` on the reduced and reference
-       builds, where the memories are macros
+     - The RAM wrappers took a macro's read word at the next unheld edge,
+       which a hold can put several cycles after the read, and a write could
+       take a one-port macro in between. A macro that behaves as its platform
+       model says drives its output unknown in every cycle without enable and
+       loads it with the row's old word on a write. With such a model the
+       reduced ACL build gave 8,966 wrong results in a bench with holds, and
+       the policer's 1,024-meter tests and the shaper's calendar bench failed
+       in the same way.
+     - high (data corruption on a macro that behaves as its model says, in
+       all three blocks)
+     - Every wrapper registers the macro's word at the edge after the read,
+       whatever the hold, and its next stage takes the macro output at an
+       unheld edge right after the read and the registered word at a later
+       one. The read latency and the stage maps do not change. The project's
+       macro models now behave at their outputs as the platform's do, so
+       every test runs against the less kind macro.
+     - Unit testbenches ``jt_ram_1rw``, ``jt_ram_1r1w`` and
+       ``jt_shp_ram_fast`` (holds at every distance from the read to the take,
+       writes between them, flop and macro forms, one bank and several), which
+       fail on the old wrappers; ``holds``, ``hold_flight`` and ``reset_mid``
+       on the reduced build and every test of the three blocks with the new
+       models; the gate-level runs of ``make pnr``, ``make pnr-shp`` and
+       ``make pnr-acl``
    * - A7
      - The bound checkers compared held outputs and readback words with
        ``==``, so an unknown word from an unwritten entry, held unchanged,

@@ -14,9 +14,12 @@ the next stage exactly 14 unheld cycles after its descriptor. Tokens are held
 to 2^-36 byte. A host programs the meters and reads the counters over
 AXI4-Lite.
 
-The policer is at release 1.0. It has every feature of its interface
+The policer is at release 1.0.1. It has every feature of its interface
 specification, passes layout sign-off at 1,024 meters, and has no known data
-corruption or hang. What is left is in the known issues below.
+corruption or hang. What is left is in the known issues below. The change
+since 1.0 is in the RAM wrappers, which now register a macro's read word in
+the cycle after the read, so that a hold or a write between the read and the
+next stage cannot lose it (design review, ACL lookup, finding A6).
 
 ```
             descriptor                                            verdict
@@ -63,13 +66,13 @@ are in the results notes (`doc/results.rst`), section Policer.
 | Counter forwarding and read-and-clear lose nothing | proved | proved at 16 meters, k-induction depth 3 | `make formal` |
 | Sweeper revisit bound | proved at 16 meters with 12-bit buckets | proved at 16 meters (12 live bucket bits), k-induction depth 2 | `make formal` |
 | Mutants (rows M01 to M30) | 30, each killed or proved equivalent, at most two waived | 30 of 30 killed, none waived | `make mutants` |
-| Setup slack, full size | at least 0 at 3,000 ps, slow corner | +314.2 ps | `make synth` |
-| Same-meter loop in one cycle | at least 0 at 3,000 ps | +494.7 ps at the worst endpoint of jt_dec | `make synth` |
-| Setup slack, 1,024 meters | at least 0 at 3,000 ps | +699.4 ps | `make synth-1k` |
-| Nets routed, 1,024 meters | all | 70,519 of 70,519 | `make pnr` |
+| Setup slack, full size | at least 0 at 3,000 ps, slow corner | +401.5 ps | `make synth` |
+| Same-meter loop in one cycle | at least 0 at 3,000 ps | +479.4 ps at the worst endpoint of jt_dec | `make synth` |
+| Setup slack, 1,024 meters | at least 0 at 3,000 ps | +686.3 ps | `make synth-1k` |
+| Nets routed, 1,024 meters | all | 71,013 of 71,013 | `make pnr` |
 | Router DRC violations | 0 | 0 | `make pnr` |
-| Setup slack after layout, WC / BC | at least 0 at 3,000 ps | +469.2 ps / +563.8 ps | `make pnr` |
-| Hold slack after layout, WC / BC | at least 0 | +59.4 ps / +23.6 ps | `make pnr` |
+| Setup slack after layout, WC / BC | at least 0 at 3,000 ps | +487.8 ps / +587.9 ps | `make pnr` |
+| Hold slack after layout, WC / BC | at least 0 | +62.2 ps / +25.1 ps | `make pnr` |
 | Synthesized and routed netlists equal to the RTL | proved | both proved | `make pnr` |
 | Gate-level smoke test from X, synthesized and routed netlists | passes, control outputs known after reset | both pass | `make pnr` |
 
@@ -83,9 +86,11 @@ node's bucket and the port's bucket are out of debt, tells the queue manager
 to dequeue it, and debits the length from all three. A bucket left in debt
 goes on a calendar that makes it eligible again when the debt is paid.
 
-The shaper is at release 1.0. It has every feature of its interface
+The shaper is at release 1.0.1. It has every feature of its interface
 specification, passes layout sign-off at 1,024 queues, and has no known data
-corruption or hang. What is left is in the known issues below.
+corruption or hang. What is left is in the known issues below. The change
+since 1.0 is the same read-word capture in the RAM wrappers as the
+policer's, also in the calendars' one-cycle RAM.
 
 ```
  qm_shp_head_*                                                 shp_qm_deq_*
@@ -146,13 +151,13 @@ are in the results notes (`doc/results.rst`), section Egress shaper.
 | A flagged entity is on exactly one list, in a walker or in a re-insert queue | proved | proved, k-induction depth 1 | `make formal` |
 | A listed entity is released or dropped within L max of its wake, and within 32 S + L max after a refill | proved | proved at E = 4, k-induction depth 1 | `make formal` |
 | Mutants (rows M31 to M62, M48 left out) | each killed or proved equivalent, at most two waived | 28 of 31 killed, M47, M54 and M62 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
-| Setup slack, 4,096 queues | at least 0 at 3,000 ps, slow corner | +1,178.6 ps | `make synth-shp` |
-| Selection loop, node loop and calendar walk in one cycle | at least 0 at 3,000 ps | worst endpoints +1,339.9 ps in jt_shp_sel, +1,445.3 ps in jt_shp_upd, +1,178.6 ps in the calendars | `make synth-shp` |
-| Setup slack, 1,024 queues | at least 0 at 3,000 ps | +1,417.9 ps | `make synth-shp-1k` |
-| Nets routed, 1,024 queues | all | 174,283 of 174,283 | `make pnr-shp` |
+| Setup slack, 4,096 queues | at least 0 at 3,000 ps, slow corner | +1,034.1 ps | `make synth-shp` |
+| Selection loop, node loop and calendar walk in one cycle | at least 0 at 3,000 ps | worst endpoints +1,359.5 ps in jt_shp_sel, +1,450.2 ps in jt_shp_upd, +1,034.1 ps in the calendars | `make synth-shp` |
+| Setup slack, 1,024 queues | at least 0 at 3,000 ps | +1,111.2 ps | `make synth-shp-1k` |
+| Nets routed, 1,024 queues | all | 172,273 of 172,273 | `make pnr-shp` |
 | Router DRC violations | 0 | 0 | `make pnr-shp` |
-| Setup slack after layout, WC / BC | at least 0 at 3,000 ps | +920.9 ps / +1,209.5 ps | `make pnr-shp` |
-| Hold slack after layout, WC / BC | at least 0 | +52.6 ps / +10.8 ps | `make pnr-shp` |
+| Setup slack after layout, WC / BC | at least 0 at 3,000 ps | +995.4 ps / +1,310.1 ps | `make pnr-shp` |
+| Hold slack after layout, WC / BC | at least 0 | +43.4 ps / +6.1 ps | `make pnr-shp` |
 | Synthesized and routed netlists equal to the RTL | proved | both proved | `make pnr-shp` |
 | Gate-level smoke test from X, synthesized and routed netlists | passes, control outputs known after reset | both pass | `make pnr-shp` |
 
@@ -264,8 +269,8 @@ the shaper, and 92 mutant rows.
 
 - The full size is synthesized and timed but not laid out, as the
   requirements set. Its hold input reaches about 14,000 flops and 7,200 macro
-  enables, and its slack of +314.2 ps (`make synth`) is a synthesis estimate.
-  At 1,024 meters the hold path lost about 230 ps between synthesis
+  enables, and its slack of +401.5 ps (`make synth`) is a synthesis estimate.
+  At 1,024 meters the hold path lost about 200 ps between synthesis
   (`make synth-1k`) and the routed layout (`make pnr`), so the full-size hold
   tree may not meet its 800 ps budget in layout.
 - A full-size layout would also need a few buffered constants for the
@@ -312,8 +317,10 @@ the shaper, and 92 mutant rows.
   time or because Verilator cannot force their registers.
 - One branch of jt_shp_sel (the host wait count while a command waits during
   init, which the registers refuse) is unreachable and counted as uncovered.
-- The hold slack of the layout at the fast corner is +10.8 ps
-  (`make pnr-shp`). The macros have one timing view, used at both corners.
+- The hold slack of the layout at the fast corner is +6.1 ps
+  (`make pnr-shp`, at the `shp_qm_deq_queue` outputs), down from +10.8 ps
+  before the read-word capture. The macros have one timing view, used at
+  both corners.
 - Only `smoke` runs on the netlists, and the reference build is synthesized
   and timed but not laid out.
 - The saturation of the duplicate and range counts at 2^32 - 1 and the
