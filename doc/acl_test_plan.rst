@@ -24,13 +24,20 @@ Models
   match by linear search. During an edit it holds the old and the new list
   and requires every result to be the old or the new best, with each key
   value changing from old to new at most once, and the new best from the
-  edit's last write (or its single cut) on.
-- The firmware model builds a tree for each list by choosing cut bits one at
-  a time, splits full buckets, sends rules that would be copied into too many
-  buckets to the spill, and allocates level entries, rows, spill entries and
-  rule IDs from free lists. It makes every edit in the specification's write
-  order, and before an edit reaches the design it walks its own image and
-  checks the visible-set invariant against the rule model.
+  edit's last write (or its single cut) on. In the edits under traffic it
+  takes each result's global default from the register model, and after a
+  reset it starts again with every list disabled and no edit open.
+- The firmware model builds a tree for each list, splits full buckets, sends
+  rules that would be copied into too many buckets to the spill, and
+  allocates level entries, rows, spill entries and rule IDs from free lists.
+  A node's cut bits are first taken greedily, each the bit of least cost
+  (twice the largest child plus the copies, a rule with a wildcard at a cut
+  bit going to both sides), and the set is then improved by swapping each
+  bit for any other that lowers the cost without a larger largest child. It
+  makes every edit in the specification's write order, and before an edit
+  reaches the design it walks its own image and checks the visible-set
+  invariant against the rule model. After a reset a fresh firmware model
+  loads every list again as a whole list.
 - The rule-set generator makes access-list-like sets: address prefixes of
   mixed lengths, ports exact, ranged or any, and TCP, UDP, ICMP or any
   protocol. Keys are biased toward the rules under edit and toward bucket and
@@ -44,7 +51,9 @@ Checks in every top-level test
   a result and in reset.
 - Every AXI response is checked against the register rules, and every
   ``STATUS`` read against the command's acceptance, slot and completion edge.
-- Readback data is compared with the table model's entry.
+- Readback data is compared with the table model's entry. ``READ0`` to
+  ``READ7`` must hold the last completed read's entry up to the completion
+  edge of the next read and that read's entry from the edge on.
 - ``ERROR_COUNT`` is read and compared at the end.
 - The longest wait of a command for its slot is measured, and a test fails
   if it exceeds 1,024 unheld cycles while the upstream keeps the idle-slot
@@ -78,6 +87,13 @@ Tests by feature
      - ``disabled_list``
    * - Holds at random and in every cycle of a command's flight
      - ``holds``, ``hold_flight``
+   * - ``STATUS`` in every cycle of a command's flight, for reads and writes
+       of every table, idle and under traffic, with a hold at each cycle of
+       the flight, over the pending cycles and at random, the readback
+       words right after ``STATUS`` shows a read done and across its
+       completion edge, and a command write that waited, accepted at the
+       edge after the completion
+     - ``status_every_cycle``
    * - Reset in mid-traffic and mid-command, a key and an access in the
        first cycle after reset
      - ``reset_traffic``, ``reset_mid``, ``first_cycle``
@@ -88,6 +104,14 @@ Tests by feature
      - ``edit_exhaustive``
    * - Edits under traffic, checked by both models
      - ``edit_random``
+   * - Edits of the reference build at the 1-in-1,024 idle-slot limit
+     - ``edit_random`` on the reference build
+   * - A reset at a random point of an edit under traffic, after which every
+       list is loaded again
+     - ``edit_random`` (``+RESET_EVERY``)
+   * - ``GLOBAL_DEFAULT`` writes between the writes of edits, with keys of
+       disabled and out-of-range lists in flight across each change
+     - ``edit_random`` (``+GLOBAL_GAP``, ``+DISABLED``)
    * - Whole-list swaps with spill changes as one cut
      - ``swap_spill``
    * - Reuse of a freed row with fewer ways
@@ -95,6 +119,30 @@ Tests by feature
    * - Capacity of the reference build for sets of 1,000, 4,000 and 8,000
        rules, and a 1,000-rule load into the design under traffic
      - ``capacity``
+
+``status_every_cycle`` reads ``STATUS`` back to back, which the host port
+allows once in three cycles, since it raises ``RVALID`` at the edge after the
+one that takes the address and ``ARREADY`` rises only at the edge that takes
+the response. Each
+case is therefore run again with the command one cycle later, until its runs
+together have sampled every cycle from the one before acceptance to the one
+after the first clear cycle (under traffic, where the wait for the slot
+varies, the pending cycles need only the two around acceptance). Random
+holds are run without that requirement.
+
+The edit options of ``edit_random`` are these:
+
+- ``+RESET_EVERY=n`` cuts one edit in n with a reset, up to three latencies
+  after a random write of the edit is accepted. The writes after it are not
+  sent, and every list is then loaded again as a whole list by a fresh
+  firmware model, once a readback has shown each list disabled and each spill
+  entry invalid. A list that no longer fits as a whole stays disabled and
+  empty, and the run fails if more than one in ten do.
+- ``+GLOBAL_GAP=n`` writes a new ``GLOBAL_DEFAULT`` about every n cycles,
+  before the next write of the edit under way, and ``+DISABLED=p`` sends p
+  percent of the keys to lists that were never loaded. The run fails unless
+  keys of disabled and out-of-range lists (where the build has them) were in
+  flight across a change.
 
 Unit testbenches
 ----------------
@@ -146,6 +194,21 @@ is pending and no write reaches an enable between S0 and S1. A child address
 without its modulo and a way write repeated under a hold are caught by the
 bound checkers only, because the memories truncate the address and the repeat
 writes the same data.
+
+A second probe delayed the completion of one table's write commands by one
+unheld edge on its way into the registers, on root writes, spill writes and
+result writes in turn (deliberate test bugs, applied to copies of the RTL
+and kept out of the tree). The top checker does not see the delay, because it
+watches the units' own completions. The list as it stood before
+``status_every_cycle`` passed on all three, all 93 runs, because its
+``STATUS`` reads fell two to four cycles apart and it did not time the
+acceptance of a command write that waited. ``status_every_cycle`` fails on
+each of them on the small, reduced and reference builds, on the sample of the
+first cycle that should show the command done and on a command write that
+waited for it. With root reads delayed as well, the earlier list failed in
+11 of the first 47 runs (``commands``, ``random``, ``four_state``,
+``command_errors``, ``hold_flight``, ``reset_mid``), on ``STATUS`` reads
+after a root read.
 
 Mutants
 -------
