@@ -813,8 +813,11 @@ Synthesis
 
 Both builds meet 3,000 ps at the slow corner, so no path needed another
 stage. The worst path at both sizes runs from the hold input, which the
-constraints let arrive at 2,000 ps, to the write enables of the bucket way
-macros.
+constraints let arrive at 2,000 ps, to the bucket way memories: the write
+enables of the macros at the reduced build and a wrapper's read-valid
+register at the reference build. The figures are those of the design with
+the read-word capture in the RAM wrappers, which added 2,368 flops at the
+reference build.
 
 .. list-table::
    :header-rows: 1
@@ -823,11 +826,11 @@ macros.
      - Reference (``make synth-acl``)
      - Reduced (``make synth-acl-reduced``)
    * - Setup slack at 3,000 ps
-     - +545.9 ps
-     - +666.6 ps
+     - +584.7 ps
+     - +658.9 ps
    * - Cells
-     - 85,960
-     - 70,896
+     - 90,408
+     - 75,644
    * - Macros (fakeram7_2048x39)
      - 80
      - 65
@@ -841,23 +844,87 @@ Worst endpoint slack by unit, in ps:
      - Reference (``make synth-acl``)
      - Reduced (``make synth-acl-reduced``)
    * - ``u_ing``
-     - +691.3
-     - +706.7
+     - +694.8
+     - +713.2
    * - ``u_root``
-     - +686.9
-     - +700.3
+     - +692.6
+     - +704.5
    * - ``g_level[1]`` to ``g_level[4]``
-     - +692.5, +681.6, +689.2, +649.0
-     - +698.6, +702.4, +700.6, +702.1
+     - +692.6, +678.5, +692.6, +692.6
+     - +700.1, +695.8, +709.1, +708.8
    * - ``u_spl``
-     - +684.3
-     - +704.9
+     - +692.6
+     - +694.6
    * - ``u_bkt``
-     - +545.9
-     - +666.6
+     - +584.7
+     - +658.9
    * - ``u_res``
-     - +692.8
-     - +711.9
+     - +692.6
+     - +698.7
    * - ``u_csr``
-     - +695.4
-     - +711.5
+     - +701.3
+     - +703.5
+
+Layout
+~~~~~~
+
+``make pnr-acl`` synthesizes the reduced build (16 lists, 512 entries per
+level, 256 bucket rows, 1,024 rule IDs, 16 spill entries), lays it out under
+the OpenROAD flow scripts from ``syn/pnr/acl.mk`` and ``syn/jt_acl_top.sdc``,
+proves the synthesized and routed netlists equal to the RTL, and runs
+``smoke`` and ``four_state`` on both netlists from unknown register and
+memory contents. The reference build is synthesized and timed only. The
+first layout of the design with the read-word capture met every criterion,
+with the flow's own macro placement, so no second attempt was made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make pnr-acl``)
+     - Measured
+     - Required
+   * - Nets routed
+     - 89,244 of 89,244
+     - all
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Setup slack WC / BC
+     - +333.8 ps / +446.7 ps
+     - at least 0 at 3,000 ps
+   * - Hold slack WC / BC
+     - +30.2 ps / +22.0 ps
+     - at least 0
+   * - Hold input to 16,421 flops, setup WC / BC
+     - +333.8 ps / +471.7 ps
+     - at least 0 with a 2,000 ps input delay
+   * - Hold input to 130 enable pins of the 65 macros, setup WC / BC
+     - +359.1 ps / +446.7 ps
+     - at least 0 with a 2,000 ps input delay
+   * - Hold input, hold slack WC / BC (flops, macros)
+     - +30.2 ps and +112.6 ps / +151.4 ps and +167.1 ps
+     - at least 0
+   * - Ports without a minimum or maximum delay
+     - 0
+     - 0
+   * - Paths from an input to an output
+     - 0
+     - 0
+   * - Slew, capacitance and fan-out violations
+     - 0
+     - 0
+   * - Synthesized and routed netlists equal to the RTL
+     - both proved
+     - proved
+   * - ``smoke`` and ``four_state`` from X, synthesized and routed netlists
+     - all four pass, every control output and the first result after reset
+       known
+     - pass
+
+The worst setup path at WC runs from the hold input through eleven levels of
+its buffer tree to an intake slot register, whose data pin also carries hold
+buffers for the key inputs. The worst hold path at WC ends at a RAM wrapper's
+read flag in a bucket way. The layout has 85,311 standard cells and 65 macros
+on a 766 um by 766 um die (core utilization 40%), and the layout step takes
+about nine minutes with 5 threads on a loaded machine.
+
