@@ -2,6 +2,8 @@
 
 class jt_acl_coverage;
   localparam int DISTANCES = 9;  // slots between a command and a lookup, 0 to 8
+  // A command's flight lasts 4 x LEVELS + 15 unheld cycles, at most 31 with four levels.
+  localparam int FLIGHT_BINS = 8;  // offsets of a hold in a flight, four cycles a bin
 
   int level_kind;  // level * 4 + kind
   int leaf_depth;
@@ -24,7 +26,7 @@ class jt_acl_coverage;
   int unsigned meeting_hits[2][DISTANCES];
   int unsigned meeting_table_hits[8];
   int unsigned hold_hits[2];
-  int unsigned hold_offset_hits[16];
+  int unsigned hold_offset_hits[FLIGHT_BINS];
 
   covergroup walk_cg;
     level_kind_cp: coverpoint level_kind {bins kind[] = {[0 : 19]};}
@@ -63,7 +65,7 @@ class jt_acl_coverage;
 
   covergroup hold_cg;
     in_flight_cp: coverpoint hold_in_flight;
-    offset_cp: coverpoint hold_offset {bins offset[] = {[0 : 15]};}
+    offset_cp: coverpoint hold_offset iff (hold_in_flight) {bins offset[] = {[0 : FLIGHT_BINS - 1]};}
   endgroup
 
   function new();
@@ -117,7 +119,7 @@ class jt_acl_coverage;
 
   function void sample_hold(bit in_flight, int offset);
     hold_in_flight = in_flight;
-    hold_offset = (offset / 4 > 15) ? 15 : offset / 4;
+    hold_offset = (offset / 4 >= FLIGHT_BINS) ? FLIGHT_BINS - 1 : offset / 4;
     hold_cg.sample();
     hold_hits[in_flight]++;
     if (in_flight) hold_offset_hits[hold_offset]++;
