@@ -141,8 +141,8 @@ are in the results notes (`doc/results.rst`), section Egress shaper.
 | Worst wait after a queue is due, slow parked queues mixed with fast ones | 261 and 3,202 clocks on 64 and 1,024 queues (L max plus the selection bound) | 17 and 256 clocks (`h3_calendar_load`) | `make test` |
 | Credit lost per wake with a tolerance of zero | 262 and 3,203 clocks on 64 and 1,024 queues (L max - tau plus the selection bound) | 34 and 36 clocks (`small_tolerance`) | `make test` |
 | Delay of a wake after a refill while parked, 4,096 queues | 32 S + L max = 139,584 clocks | 130,960 clocks with the old entry one span ahead (`refill_parked`) | `make test` |
-| RTL line coverage | 90% | 659 of 659 (100%) | `make coverage` |
-| RTL branch coverage | 90% | 319 of 320 (99.7%) | `make coverage` |
+| RTL line coverage | 90% | 668 of 668 (100%) | `make coverage` |
+| RTL branch coverage | 90% | 325 of 326 (99.7%) | `make coverage` |
 | Covergroup bins and cover properties | every point | 109 of 110, and the known miss `deep` of `backlog_cg` | `make coverage` |
 | Update forwarding and the node loop equal the ops applied one at a time | proved | proved, k-induction depth 3 | `make formal` |
 | Exclusive ownership and exact eligibility of every selection | proved | proved, k-induction depth 2 | `make formal` |
@@ -172,9 +172,9 @@ buckets. Table writes travel down the pipeline in idle slots, so every lookup
 sees the tables as of its own slot and lists can be edited under full traffic
 without a misclassified key.
 
-The ACL lookup is under construction. It has every feature of its interface
-specification and passes its tests, and it is not yet closed: it has no
-coverage figure, proofs or layout.
+The ACL lookup is at release 1.0. It has every feature of its interface
+specification, passes layout sign-off at the reduced build, and has no known
+data corruption or hang. What is left is in the known issues below.
 
 ```
  up_acl_*                                                           acl_down_*
@@ -206,21 +206,34 @@ coverage figure, proofs or layout.
 
 ### Measured results
 
-The targets are the budgets of the ACL's plan. Every figure was measured on
-the builds named, and the detail is in the results notes (`doc/results.rst`),
-section ACL lookup.
+The targets are the budgets of the ACL's plan. Layout runs on the whole block
+at the reduced build (16 lists, 512 entries per level, 256 bucket rows, 1,024
+rule IDs, 16 spill entries) from one config and SDC, and the reference build
+is synthesized and timed. The detail is in the results notes
+(`doc/results.rst`), section ACL lookup.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput | one result per clock in every mix, no cycle lost to a command | one result per taken key in every run, commands at their highest rate included | `make test` |
 | Latency | fixed, at most 32 unheld cycles | exactly 31 (reference and reduced builds) and 23 (small build) on every key | `make test` |
-| Bit-exact results | every result equal to the table model | every result of the 87 top-level runs | `make test` |
-| Hitless edits under traffic of one key per clock | old or new best, one change per key, over at least 10,000 edits | 10,635 edits, 0 errors, of which 5,675 with idle slots at the 1-in-1,024 limit (`edit_random`, `swap_spill`, `row_reuse`) | `make test` |
+| Bit-exact results | every result equal to the table model | every result of the 101 top-level runs | `make test` |
+| Hitless edits under traffic of one key per clock | old or new best, one change per key, over at least 10,000 edits | 12,854 edits, 0 errors, 7,723 of them with idle slots at the 1-in-1,024 limit (the reference build's included), with resets and `GLOBAL_DEFAULT` changes in the middle of edits (`edit_random`, `swap_spill`, `row_reuse`) | `make test` |
+| Command completion | at the edge the specification gives | `STATUS` sampled in every cycle of each command's flight, on every table, reads and writes, with holds at every offset, on all three builds (`status_every_cycle`); completions planted one edge late on copies of the RTL are caught | `make test` |
 | Command entry | within 1,024 unheld cycles | at most 1,021 | `make test` |
-| Capacity of the reference build | reported | 1,000 rules fit in one list; of 4,000 and 8,000, the first 2,812 and 4,500 fit (`capacity`) | `make test` |
-| Setup slack, reference build | at least 0 at 3,000 ps, slow corner | +545.9 ps, 85,960 cells, 80 macros | `make synth-acl` |
-| Setup slack, reduced build | at least 0 at 3,000 ps | +666.6 ps, 70,896 cells, 65 macros | `make synth-acl-reduced` |
+| Capacity of the reference build | reported | 1,000 rules fit in one list (778 of 2,048 rows); of 4,000 and 8,000, the first 2,812 and 4,375 fit (`capacity`) | `make test` |
+| RTL line coverage, small and reduced builds | 90% | 375 of 375 (100%) | `make coverage` |
+| RTL branch coverage, small and reduced builds | 90% | 181 of 181 (100%) | `make coverage` |
+| Covergroup bins and cover properties | every point | COVER_POINTS | `make coverage` |
+FORMAL_ROWS
 | Mutants (rows M63 to M94, M91 left out) | each killed or proved equivalent, at most two waived | 30 of 31 killed, M78 waived | `make mutants` |
+| Setup slack, reference build | at least 0 at 3,000 ps, slow corner | +584.7 ps, 90,408 cells, 80 macros | `make synth-acl` |
+| Setup slack, reduced build | at least 0 at 3,000 ps | +658.9 ps, 75,644 cells, 65 macros | `make synth-acl-reduced` |
+| Nets routed, reduced build | all | 89,244 of 89,244 | `make pnr-acl` |
+| Router DRC violations | 0 | 0 | `make pnr-acl` |
+| Setup slack after layout, WC / BC | at least 0 at 3,000 ps | +333.8 ps / +446.7 ps | `make pnr-acl` |
+| Hold slack after layout, WC / BC | at least 0 | +30.2 ps / +22.0 ps | `make pnr-acl` |
+| Synthesized and routed netlists equal to the RTL | proved | both proved | `make pnr-acl` |
+| Gate-level tests from X, synthesized and routed netlists | pass, control outputs and the first result after reset known | `smoke` and `four_state` pass on both | `make pnr-acl` |
 
 ## Documents
 
@@ -339,30 +352,36 @@ the shaper, and 92 mutant rows.
 
 ### ACL lookup
 
-- The block is not closed: it has no line or branch coverage run (its
-  covergroups are sampled but not reported), no proofs, no layout and no
-  gate-level run, so the gate-level part of review finding A4 is open.
-- The RAM wrappers of all three blocks take a macro's read word at the next
-  unheld edge, which a hold can put several cycles after the read. Our macro
-  model keeps the word while the macro is not enabled, and the design relies
-  on it. The platform's own model drives the output unknown instead, and a
-  macro that behaves so needs a capture register in the wrapper (design
-  review, section ACL lookup, finding A6).
-- Of the 10,635 edits under traffic, 4,960 ran with an idle slot every 32 or
-  64 cycles rather than at the 1-in-1,024 limit, to keep the run time down.
-  The edit tests do not reset during an edit or change the global default
-  during one.
-- The firmware model's tree builder picks one cut bit at a time, so rules that
-  fix only one address are copied into many buckets. Sets of 4,000 and 8,000
-  rules do not fit the reference build as one list (`capacity`), and the
-  figures depend on the generator's rule mix.
-- `STATUS` is polled every two to four cycles, so a completion one edge late
-  is caught only where a read falls on that edge. With the testbench told to
-  expect root writes one edge later, the tests still passed.
+- The proofs run on the small build (4 lists, two levels of 16 entries, four
+  ways of eight rows, 4 spill entries). PROOF_LIMITS
+- Coverage runs on the small and reduced builds only. The reference build,
+  the layout's netlists and the RAM wrapper it shares with the policer are
+  not in the ACL's figures, and Verilator gives the assignment-only rule
+  compare of `jt_acl_match.sv` no line or branch points, so it is measured
+  by no coverage figure (the tests, the bound checkers and the mutants check
+  it).
+- The firmware model's tree builder chooses a node's cut bits greedily and
+  then improves them as a set, but rules that fix only one address are still
+  copied into many buckets. Sets of 4,000 and 8,000 rules do not fit the
+  reference build as one list (`capacity`), and the figures depend on the
+  generator's rule mix. The refinement gave 778 rows instead of 816 for
+  1,000 rules and no gain for the larger sets, and it made `capacity` about
+  five times slower.
+- After a reset in the middle of an edit the firmware model loads every list
+  again. A list that no longer fits as a whole list is left disabled, and the
+  test allows one list in ten to be left out (at most 3 of 128 were).
+- Only `status_every_cycle` checks the cycle at which a waiting command write
+  is accepted. The other tests check `STATUS` every two to four cycles.
 - The saturation of `ERROR_COUNT` at 2^32 - 1 is reached only through a
-  testbench backdoor that presets the count (`out_of_range`).
+  testbench backdoor that presets the count (`out_of_range`). Under
+  Verilator the preset turns off every assertion for its two cycles, not
+  only the count check.
 - The lower index wins a tie in the best-of-N select, but equal (priority,
   rule ID) pairs give identical results, so the tie rule cannot be seen at
   the ports and is not tested there.
+- The hold input is never raised in the gate-level runs, so its function at
+  gate level rests on the equivalence proofs. The layout's hold slack at the
+  fast corner is +22.0 ps (`make pnr-acl`), and the die (766 um square) was
+  not made smaller.
 - M78 is waived: it reads one completion past the registers' array, which no
   simulation can see (mutant notes).
