@@ -745,13 +745,13 @@ ACL lookup
 Tests
 ~~~~~
 
-``make test`` runs 93 ACL runs on fixed seeds, about 21 CPU-minutes and under
-four minutes on 8 cores when run alone: the unit testbenches of the tree level
-and the bucket row (three seeds each), and top-level tests on the small,
-reduced and reference builds. Every result of every top-level run is compared
-bit for bit with the table model and checked for its latency, and the edit
-tests also check every result with the rule model. The tests are listed by
-feature in the Jesolo-TCM ACL lookup test plan.
+``make test`` runs 107 ACL runs on fixed seeds, about 32 CPU-minutes: the unit
+testbenches of the tree level and the bucket row (three seeds each), and
+top-level tests on the small, reduced and reference builds. Every result of
+every top-level run is compared bit for bit with the table model and checked
+for its latency, and the edit tests also check every result with the rule
+model. The tests are listed by feature in the Jesolo-TCM ACL lookup test
+plan.
 
 .. list-table::
    :header-rows: 1
@@ -764,31 +764,41 @@ feature in the Jesolo-TCM ACL lookup test plan.
    * - Results
      - one per taken key, in order, in every run, including ``random`` with a
        command every 27 to 30 cycles (the highest rate the host's staging
-       writes allow) and ``capacity`` with 8,168 commands back to back
+       writes allow) and ``capacity`` with 7,932 commands back to back
    * - Longest wait of a command for its slot
-     - 1,021 unheld cycles with an idle slot every 1,024 (``random``)
+     - 1,022 unheld cycles with an idle slot every 1,024
+   * - Command completion
+     - ``STATUS`` sampled in every cycle of every command's flight, on every
+       table, reads and writes, with a hold at each offset of the flight and
+       with random holds, on all three builds (``status_every_cycle``, 1,012
+       cases on the reference build)
    * - Edits under traffic of one key per clock
-     - 10,635: 9,627 in ``edit_random``, 720 in ``row_reuse`` and 288 whole-list
-       swaps in ``swap_spill``, of which 5,675 ran with idle slots only at the
-       limit of one in 1,024 and 4,960 with an idle slot every 32 or 64
-       cycles. No result outside the old and new best, and no key changed
-       back.
+     - 13,614: 12,597 in ``edit_random``, 726 in ``row_reuse`` and 291
+       whole-list swaps in ``swap_spill``, of which 8,297 ran with idle slots
+       only at the limit of one in 1,024 (the reference build's 191 in
+       ``edit_random`` seed 2 among them) and 5,317 with an idle slot every 32
+       or 64 cycles. 149 resets fell in the middle of edits, and
+       ``GLOBAL_DEFAULT`` changed under edits with keys of disabled and
+       out-of-range lists in flight. No result outside the old and new best,
+       and no key changed back.
    * - Exhaustive edits
      - 28,283 edits in ``edit_exhaustive``, every key of the case
        checked after every single write
    * - Results checked by the rule model
-     - 45,954,398, 0 errors
+     - 71,893,721, 0 errors
 
 Capacity
 ~~~~~~~~
 
 ``capacity`` (``make test``, reference build) loads generated access-list-like
 sets into the firmware model at the reference sizes and, for the first set,
-into the design under traffic. The tree builder picks one cut bit at a time,
-so rules that fix only one address are copied into many leaves and the bucket
-rows run out first. The figures depend on the generator's mix (seed 1 below;
-seeds 1 to 5 gave 580 to 830 rows and 2,812 to 3,000 and 4,250 to 4,625
-placed rules for the larger sets).
+into the design under traffic. The tree builder chooses a node's cut bits
+greedily, one at a time, and then swaps bits within the node's set while that
+lowers the copies plus twice the largest child. Rules that fix only one
+address are still copied into many leaves, and the bucket rows or the tree
+depth run out first. The figures depend on the generator's mix (seed 1
+below). The table gives the builder with the refinement and, in brackets, the
+greedy builder alone.
 
 .. list-table::
    :header-rows: 1
@@ -797,16 +807,23 @@ placed rules for the larger sets).
      - As one list
      - As lists of 500 rules
    * - 1,000 rules
-     - fits: 968 rules in the tree to depth 4, 32 in the spill, 816 of 2,048
-       rows, 5.96 bucket copies per tree rule, level entries 32, 514, 662
-       and 156 of 4,096, loaded with 8,168 writes
-     - 2 lists, 902 rows, 6,336 bucket copies, 32 spill entries
+     - fits: 968 rules in the tree to depth 4, 32 in the spill, 778 (816) of
+       2,048 rows, 5.76 (5.96) bucket copies per tree rule, level entries 32,
+       494, 638 and 162 of 4,096, loaded with 7,932 (8,168) writes
+     - 2 lists, 857 (902) rows, 6,170 (6,336) bucket copies, 32 spill entries
    * - 4,000 rules
-     - does not fit (bucket rows), its first 2,812 rules do
-     - 6 lists, 3,000 rules placed, 1,332 rows, 24 spill entries
+     - does not fit (tree depth; bucket rows before), its first 2,812 (2,812)
+       rules do
+     - 6 lists, 3,000 (3,000) rules placed, 1,400 (1,332) rows, 24 spill
+       entries
    * - 8,000 rules
-     - does not fit (bucket rows), its first 4,500 rules do
-     - 11 lists, 5,500 rules placed, 2,004 rows, 22 spill entries
+     - does not fit (bucket rows), its first 4,375 (4,500) rules do
+     - 10 (11) lists, 5,000 (5,500) rules placed, 1,635 (2,004) rows, 20 (22)
+       spill entries
+
+In the 1,000-rule set, 39 rules with 32 or more copies hold 2,083 of the
+5,573 ways. The refinement makes ``capacity`` about five times slower
+(504 seconds).
 
 Synthesis
 ~~~~~~~~~

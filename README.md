@@ -217,9 +217,9 @@ is synthesized and timed. The detail is in the results notes
 | Throughput | one result per clock in every mix, no cycle lost to a command | one result per taken key in every run, commands at their highest rate included | `make test` |
 | Latency | fixed, at most 32 unheld cycles | exactly 31 (reference and reduced builds) and 23 (small build) on every key | `make test` |
 | Bit-exact results | every result equal to the table model | every result of the 101 top-level runs | `make test` |
-| Hitless edits under traffic of one key per clock | old or new best, one change per key, over at least 10,000 edits | 12,854 edits, 0 errors, 7,723 of them with idle slots at the 1-in-1,024 limit (the reference build's included), with resets and `GLOBAL_DEFAULT` changes in the middle of edits (`edit_random`, `swap_spill`, `row_reuse`) | `make test` |
+| Hitless edits under traffic of one key per clock | old or new best, one change per key, over at least 10,000 edits | 13,614 edits, 0 errors, 8,297 of them with idle slots at the 1-in-1,024 limit (the reference build's included), with resets and `GLOBAL_DEFAULT` changes in the middle of edits (`edit_random`, `swap_spill`, `row_reuse`) | `make test` |
 | Command completion | at the edge the specification gives | `STATUS` sampled in every cycle of each command's flight, on every table, reads and writes, with holds at every offset, on all three builds (`status_every_cycle`); completions planted one edge late on copies of the RTL are caught | `make test` |
-| Command entry | within 1,024 unheld cycles | at most 1,021 | `make test` |
+| Command entry | within 1,024 unheld cycles | at most 1,022 | `make test` |
 | Capacity of the reference build | reported | 1,000 rules fit in one list (778 of 2,048 rows); of 4,000 and 8,000, the first 2,812 and 4,375 fit (`capacity`) | `make test` |
 | RTL line coverage, small and reduced builds | 90% | 375 of 375 (100%) | `make coverage` |
 | RTL branch coverage, small and reduced builds | 90% | 181 of 181 (100%) | `make coverage` |
