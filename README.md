@@ -59,8 +59,8 @@ are in the results notes (`doc/results.rst`), section Policer.
 | Throughput and latency | one verdict per descriptor in any mix, exactly 14 unheld cycles later | one verdict per descriptor at 14 unheld cycles, checked on every verdict of every top-level test | `make test` |
 | Bit-exact results | every verdict and every meter's state equal to the model | every verdict, and the state and counters of every meter at the end of each top-level test (all 32,768 on the full build) | `make test` |
 | Accuracy, one meter saturated for 2,000,000 cycles at 16 rates | green bytes within CBS + one frame + CIR x t, credited tokens equal to the exact product | both hold at every rate on the small and 1,024-meter builds, and in three more runs of each (`accuracy`) | `make test` |
-| RTL line coverage | 90% | 759 of 760 (99.9%) | `make coverage` |
-| RTL branch coverage | 90% | 438 of 439 (99.8%) | `make coverage` |
+| RTL line coverage | 90% | 807 of 808 (99.9%) | `make coverage` |
+| RTL branch coverage | 90% | 472 of 473 (99.8%) | `make coverage` |
 | Test plan cover points | every point | 22 of 22, and all 89 packet covergroup bins | `make coverage` |
 | The base the decision stage adds to equals the sequential state, distances 1 to 9 and holds included | proved at 16 meters with 12-bit buckets | proved at 16 meters (12 live bucket bits), k-induction depth 3 | `make formal` |
 | Counter forwarding and read-and-clear lose nothing | proved | proved at 16 meters, k-induction depth 3 | `make formal` |
