@@ -116,6 +116,8 @@ Tests by feature
      - ``swap_spill``
    * - Reuse of a freed row with fewer ways
      - ``row_reuse``
+   * - Every count of matching ways in a bucket row, from none to all
+     - ``row_matches``
    * - Capacity of the reference build for sets of 1,000, 4,000 and 8,000
        rules, and a 1,000-rule load into the design under traffic
      - ``capacity``
@@ -167,8 +169,12 @@ gather count from 0 to above 8 (``gather_cg``), matches per row from 0 to 8
 and the winner (spill, tree, list default, global default) (``match_cg``),
 command kind by table (``command_cg``), a command and a lookup on one entry at
 slot distances 0 to 8 by table (``meeting_cg``), and a hold during a
-command's flight by its offset from the slot (``hold_cg``). The ACL has no
-coverage run yet.
+command's flight by its offset from the slot, in eight bins of four cycles
+(``hold_cg``). ``make coverage`` reports every bin of these covergroups and
+every cover property of the checkers over the small and reduced builds, with
+line and branch coverage of the ACL's RTL, as the coverage notes describe.
+``row_matches`` sets every count of matching ways in a row, from none to all,
+because random traffic reached some counts only by chance.
 
 Bound checkers
 --------------
