@@ -4,8 +4,13 @@
 module jt_acl_top_checker
   import jt_acl_pkg::*;
 #(
-    parameter int NUM_LISTS = 256,
-    parameter int LEVELS    = 4
+    parameter int NUM_LISTS     = 256,
+    parameter int LEVELS        = 4,
+    parameter int LEVEL_SIZE    = 4096,
+    parameter int WAYS          = 8,
+    parameter int ROWS          = 2048,
+    parameter int RULE_IDS      = 8192,
+    parameter int SPILL_ENTRIES = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,7 +42,20 @@ module jt_acl_top_checker
     input logic                                  csr_ing_pending,
     input command_t                              csr_ing_command,
     input logic                                  command_accept,
-    input completion_t [TABLE_RESULT:TABLE_ROOT] units_csr_completion
+    input completion_t [TABLE_RESULT:TABLE_ROOT] units_csr_completion,
+
+    // TABLE READS
+    input logic                  [    STAGE_W-1:0] csr_units_data,
+    input logic                                    cmd_busy,
+    input logic                  [    STAGE_W-1:0] read_words,
+    input slot_t                                   lvl_down_slot  [   LEVELS+1],
+    input walk_t                                   lvl_down_walk  [   LEVELS+1],
+    input logic                  [  MAX_SPILL-1:0] lvl_spl_mask,
+    input rule_t                                   spill_rules    [SPILL_ENTRIES],
+    input rule_t                                   way_rules      [         WAYS],
+    input logic                                    result_lookup,
+    input logic                                    result_hit,
+    input logic                  [  RULE_ID_W-1:0] result_rule_id
 );
 
   // The linter takes disable iff as a synchronous use of rst_n.
@@ -243,6 +261,334 @@ module jt_acl_top_checker
     granted && unheld && int'(stage) == home |-> completion)
   else $error("command of table %0d not completed at S%0d", csr_ing_command.target, home);
 
+  // COMPLETION EDGE
+  // CMD_BUSY is set from acceptance to the k-th unheld edge after the grant
+  // cycle, with k by table and operation.
+  function automatic int completion_edges(command_t command);
+    int code;
+    code = int'(command.target);
+    if (code == int'(TABLE_ROOT)) return command.read ? 4 : 1;
+    if (code <= MAX_LEVELS) return 4 * code + (command.read ? 4 : 1);
+    if (code == int'(TABLE_SPILL)) return 5;
+    if (code == int'(TABLE_BUCKET)) return 4 * LEVELS + (command.read ? 8 : 5);
+    return 4 * LEVELS + (command.read ? 14 : 11);
+  endfunction
+
+  logic spec_busy;
+  logic spec_granted;
+  int   spec_edges;
+  logic spec_complete;
+
+  assign spec_complete = spec_granted && unheld && spec_edges == completion_edges(csr_ing_command) - 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_busy <= 1'b0;
+      spec_granted <= 1'b0;
+      spec_edges <= 0;
+    end else begin
+      if (command_accept) spec_busy <= 1'b1;
+      else if (spec_complete) spec_busy <= 1'b0;
+
+      if (ing_csr_grant) begin
+        spec_granted <= 1'b1;
+        spec_edges <= 0;
+      end else if (spec_complete) begin
+        spec_granted <= 1'b0;
+      end else if (spec_granted && unheld) begin
+        spec_edges <= spec_edges + 1;
+      end
+    end
+  end
+
+  a_busy_specified :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_busy == spec_busy)
+  else $error("CMD_BUSY %0b, expected %0b", cmd_busy, spec_busy);
+
+  a_completion_specified :
+  assert property (@(posedge clk) disable iff (!rst_n) completion == spec_complete)
+  else $error("completion %0b, expected %0b", completion, spec_complete);
+
+  // COMMAND ENTRY
+  // Within the traffic limits a pending command takes its slot within 1,024
+  // unheld cycles. The check stops at a run of 1,024 or more keys, which
+  // breaks the limits, and starts again with the next command.
+  localparam int ENTRY_WINDOW = 1024;
+
+  int   key_run;
+  int   pending_wait;
+  logic limits_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_run <= 0;
+      pending_wait <= 0;
+      limits_kept <= 1'b1;
+    end else begin
+      if (unheld) key_run <= up_acl_valid ? key_run + 1 : 0;
+      if (!csr_ing_pending || ing_csr_grant) pending_wait <= 0;
+      else if (unheld) pending_wait <= pending_wait + 1;
+      if (key_taken && key_run >= ENTRY_WINDOW - 1) limits_kept <= 1'b0;
+      else if (command_accept) limits_kept <= 1'b1;
+    end
+  end
+
+  a_entry_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    limits_kept && csr_ing_pending |-> pending_wait < ENTRY_WINDOW)
+  else $error("command pending for %0d unheld cycles", pending_wait);
+
+  // SLOT ORDER
+  // A shadow of every table is written when a write command's slot enters,
+  // from the registers' in-flight copy. A lookup at a table's home step
+  // must read the entry as it stood when its own slot entered. A write
+  // whose slot entered after the lookup's is still behind it, and at most
+  // one such write can exist, so the value before the last write is kept.
+  // Only entries written since the last reset are checked, because the
+  // shadow cannot tell whether a write cut by reset was made.
+  localparam int LEVEL_BITS = $clog2(LEVEL_SIZE);
+  localparam int ROW_BITS = $clog2(ROWS);
+  localparam int RESULT_BITS = $clog2(RULE_IDS);
+
+  typedef struct packed {
+    logic               known;
+    logic [STAGE_W-1:0] value;
+  } shadow_t;
+
+  shadow_t            root_shadow  [NUM_LISTS];
+  shadow_t            level_shadow [1:LEVELS][LEVEL_SIZE];
+  shadow_t            bucket_shadow[ROWS][WAYS];
+  shadow_t            spill_shadow [SPILL_ENTRIES];
+  shadow_t            result_shadow[RULE_IDS];
+  longint             entered;  // slots entered since reset
+  logic               last_valid;  // the last write and the entry before it
+  table_e             last_target;
+  logic [INDEX_W-1:0] last_index;
+  longint             last_slot;
+  shadow_t            last_before;
+
+  function automatic shadow_t shadow_of(table_e target, logic [INDEX_W-1:0] index);
+    case (target)
+      TABLE_ROOT: return root_shadow[int'(index)%NUM_LISTS];
+      TABLE_LEVEL1, TABLE_LEVEL2, TABLE_LEVEL3, TABLE_LEVEL4:
+      return int'(target) <= LEVELS ? level_shadow[int'(target)][int'(index)%LEVEL_SIZE] : '0;
+      TABLE_BUCKET:
+      return bucket_shadow[int'(index[INDEX_W-1:WAY_INDEX_W])%ROWS][int'(index[WAY_INDEX_W-1:0])%WAYS];
+      TABLE_SPILL: return spill_shadow[int'(index)%SPILL_ENTRIES];
+      default: return result_shadow[int'(index)%RULE_IDS];
+    endcase
+  endfunction
+
+  // The entry as the slot now in step S(position) saw it
+  function automatic shadow_t seen(table_e target, logic [INDEX_W-1:0] index, int position);
+    if (last_valid && last_target == target && last_index == index &&
+        entered - 1 - longint'(position) < last_slot) begin
+      return last_before;
+    end
+    return shadow_of(target, index);
+  endfunction
+
+  // SHADOW UPDATES
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int list = 0; list < NUM_LISTS; list++) root_shadow[list].known <= 1'b0;
+      for (int level = 1; level <= LEVELS; level++) begin
+        for (int entry = 0; entry < LEVEL_SIZE; entry++) level_shadow[level][entry].known <= 1'b0;
+      end
+      for (int row = 0; row < ROWS; row++) begin
+        for (int way = 0; way < WAYS; way++) bucket_shadow[row][way].known <= 1'b0;
+      end
+      for (int entry = 0; entry < SPILL_ENTRIES; entry++) spill_shadow[entry].known <= 1'b0;
+      for (int entry = 0; entry < RULE_IDS; entry++) result_shadow[entry].known <= 1'b0;
+      last_valid <= 1'b0;
+      entered <= 0;
+    end else begin
+      if (unheld) entered <= entered + 1;
+      if (ing_csr_grant && !csr_ing_command.read) begin
+        last_valid  <= 1'b1;
+        last_target <= csr_ing_command.target;
+        last_index  <= csr_ing_command.index;
+        last_slot   <= entered;
+        last_before <= shadow_of(csr_ing_command.target, csr_ing_command.index);
+        case (csr_ing_command.target)
+          TABLE_ROOT:
+          root_shadow[int'(csr_ing_command.index)%NUM_LISTS] <=
+              '{1'b1, STAGE_W'(csr_units_data[ROOT_W-1:0])};
+          TABLE_LEVEL1, TABLE_LEVEL2, TABLE_LEVEL3, TABLE_LEVEL4:
+          if (int'(csr_ing_command.target) <= LEVELS) begin
+            level_shadow[int'(csr_ing_command.target)][int'(csr_ing_command.index)%LEVEL_SIZE] <=
+                '{1'b1, STAGE_W'(csr_units_data[NODE_W-1:0])};
+          end
+          TABLE_BUCKET:
+          bucket_shadow[int'(csr_ing_command.index[INDEX_W-1:WAY_INDEX_W])%ROWS]
+              [int'(csr_ing_command.index[WAY_INDEX_W-1:0])%WAYS] <=
+              '{1'b1, STAGE_W'(csr_units_data[RULE_W-1:0])};
+          TABLE_SPILL:
+          spill_shadow[int'(csr_ing_command.index)%SPILL_ENTRIES] <=
+              '{1'b1, STAGE_W'(csr_units_data[RULE_W-1:0])};
+          default:
+          result_shadow[int'(csr_ing_command.index)%RULE_IDS] <=
+              '{1'b1, STAGE_W'(csr_units_data[RESULT_W-1:0])};
+        endcase
+      end
+    end
+  end
+
+  // VALUES READ AT THE HOME STAGES
+  // Each is carried with its slot to the step where the unit shows what it
+  // read: the walk out of a level, the way words, the result port.
+  typedef struct packed {
+    logic               check;
+    logic [STAGE_W-1:0] value;
+  } carried_t;
+
+  carried_t root_read  [1:LEVEL_STAGES];
+  carried_t level_read [1:LEVELS][1:LEVEL_STAGES];
+  carried_t way_read   [1:RAM_DELAY][WAYS];
+  carried_t result_read[1:RAM_DELAY+1];
+  carried_t root_home;
+  carried_t level_home [1:LEVELS];
+  carried_t way_home   [WAYS];
+  carried_t result_home;
+
+  always_comb begin
+    shadow_t entry;
+    leaf_t   leaf;
+
+    entry = '0;
+    leaf = leaf_t'(lvl_down_walk[LEVELS].entry);
+    root_home = '0;
+    result_home = '0;
+    level_home = '{default: '0};
+    way_home = '{default: '0};
+    if (ing_slot_s0.kind == SLOT_LOOKUP && !ing_slot_s0.list_error) begin
+      entry = seen(TABLE_ROOT, INDEX_W'(ing_slot_s0.list), 0);
+      root_home = '{entry.known, entry.value};
+    end
+
+    for (int level = 1; level <= LEVELS; level++) begin
+      if (lvl_down_slot[level-1].kind == SLOT_LOOKUP &&
+          lvl_down_walk[level-1].entry.kind == KIND_NODE) begin
+        entry = seen(table_e'(level), INDEX_W'(lvl_down_walk[level-1].child[LEVEL_BITS-1:0]),
+                     level_stage(level));
+        level_home[level] = '{entry.known, entry.value};
+      end
+    end
+
+    for (int way = 0; way < WAYS; way++) begin
+      if (lvl_down_slot[LEVELS].kind == SLOT_LOOKUP && leaf.kind == KIND_LEAF) begin
+        entry = seen(TABLE_BUCKET, INDEX_W'({leaf.row[ROW_BITS-1:0], WAY_INDEX_W'(way)}),
+                     bucket_stage(LEVELS));
+        way_home[way] = '{entry.known, entry.value};
+      end
+    end
+
+    if (result_lookup && result_hit) begin
+      entry = seen(TABLE_RESULT, INDEX_W'(result_rule_id[RESULT_BITS-1:0]), result_stage(LEVELS));
+      result_home = '{entry.known, entry.value};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int step = 1; step <= LEVEL_STAGES; step++) begin
+        root_read[step] <= '0;
+        for (int level = 1; level <= LEVELS; level++) level_read[level][step] <= '0;
+      end
+      for (int step = 1; step <= RAM_DELAY; step++) begin
+        for (int way = 0; way < WAYS; way++) way_read[step][way] <= '0;
+      end
+      for (int step = 1; step <= RAM_DELAY + 1; step++) result_read[step] <= '0;
+    end else if (unheld) begin
+      root_read[1]   <= root_home;
+      result_read[1] <= result_home;
+      for (int level = 1; level <= LEVELS; level++) level_read[level][1] <= level_home[level];
+      for (int way = 0; way < WAYS; way++) way_read[1][way] <= way_home[way];
+      for (int step = 2; step <= LEVEL_STAGES; step++) begin
+        root_read[step] <= root_read[step-1];
+        for (int level = 1; level <= LEVELS; level++) level_read[level][step] <= level_read[level][step-1];
+      end
+      for (int step = 2; step <= RAM_DELAY; step++) way_read[step] <= way_read[step-1];
+      for (int step = 2; step <= RAM_DELAY + 1; step++) result_read[step] <= result_read[step-1];
+    end
+  end
+
+  // A disabled list takes the global default and no spill mask.
+  root_t root_expected;
+
+  assign root_expected = root_t'(root_read[LEVEL_STAGES].value[ROOT_W-1:0]);
+
+  a_root_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    root_read[LEVEL_STAGES].check && root_expected.enable |->
+      !lvl_down_walk[0].use_global && lvl_down_walk[0].entry == root_expected.node &&
+      lvl_down_walk[0].default_result == root_expected.default_result &&
+      lvl_spl_mask == root_expected.spill_mask)
+  else $error("root entry read out of slot order");
+
+  a_root_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    root_read[LEVEL_STAGES].check && !root_expected.enable |->
+      lvl_down_walk[0].use_global && lvl_spl_mask == '0)
+  else $error("disabled list read out of slot order");
+
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_level_order
+    a_level_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      level_read[level][LEVEL_STAGES].check |->
+        lvl_down_walk[level].entry == node_t'(level_read[level][LEVEL_STAGES].value[NODE_W-1:0]))
+    else $error("level %0d entry read out of slot order", level);
+  end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_bucket_order
+    a_bucket_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      way_read[RAM_DELAY][way].check |->
+        way_rules[way] == rule_t'(way_read[RAM_DELAY][way].value[RULE_W-1:0]))
+    else $error("bucket way %0d read out of slot order", way);
+  end
+
+  for (genvar entry = 0; entry < SPILL_ENTRIES; entry++) begin : g_spill_order
+    shadow_t spill_seen;
+
+    assign spill_seen = seen(TABLE_SPILL, INDEX_W'(entry), SPILL_STAGE);
+
+    a_spill_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_down_slot[0].kind == SLOT_LOOKUP && spill_seen.known |->
+        spill_rules[entry] == rule_t'(spill_seen.value[RULE_W-1:0]))
+    else $error("spill entry %0d read out of slot order", entry);
+  end
+
+  a_result_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_read[RAM_DELAY+1].check |->
+      acl_down_valid && acl_down_hit &&
+      acl_down_result == result_read[RAM_DELAY+1].value[RESULT_W-1:0])
+  else $error("result word read out of slot order");
+
+  // READ COMMANDS
+  // A read returns the entry as its slot saw it, in READ0 to READ7 by the
+  // time CMD_BUSY is clear.
+  carried_t read_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_expected <= '0;
+    end else if (ing_csr_grant && csr_ing_command.read) begin
+      shadow_t entry;
+      entry = shadow_of(csr_ing_command.target, csr_ing_command.index);
+      read_expected <= '{entry.known, entry.value};
+    end else if (command_accept) begin
+      read_expected <= '0;
+    end
+  end
+
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_expected.check && !cmd_busy |-> read_words === read_expected.value)
+  else $error("read command data out of slot order");
+
   // KNOWN CONTROL
   // These can only fail in a four-state run.
   a_control_known :
@@ -265,8 +611,13 @@ endmodule
 // verilator lint_on UNUSEDSIGNAL
 
 bind jt_acl_top jt_acl_top_checker #(
-    .NUM_LISTS(NUM_LISTS),
-    .LEVELS   (LEVELS)
+    .NUM_LISTS    (NUM_LISTS),
+    .LEVELS       (LEVELS),
+    .LEVEL_SIZE   (LEVEL_SIZE),
+    .WAYS         (WAYS),
+    .ROWS         (ROWS),
+    .RULE_IDS     (RULE_IDS),
+    .SPILL_ENTRIES(SPILL_ENTRIES)
 ) u_top_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -290,5 +641,16 @@ bind jt_acl_top jt_acl_top_checker #(
     .csr_ing_pending     (csr_ing_pending),
     .csr_ing_command     (csr_ing_command),
     .command_accept      (u_csr.command_accept),
-    .units_csr_completion(units_csr_completion)
+    .units_csr_completion(units_csr_completion),
+    .csr_units_data      (csr_units_data),
+    .cmd_busy            (u_csr.cmd_busy),
+    .read_words          (u_csr.read_words),
+    .lvl_down_slot       (lvl_down_slot),
+    .lvl_down_walk       (lvl_down_walk),
+    .lvl_spl_mask        (lvl_spl_mask),
+    .spill_rules         (u_spl.entry_rule),
+    .way_rules           (u_bkt.way_rule),
+    .result_lookup       (u_res.track_s10.lookup),
+    .result_hit          (u_res.track_s10.hit),
+    .result_rule_id      (u_res.track_s10.rule_id)
 );
