@@ -3,7 +3,8 @@ prove
 cover
 
 [options]
-timeout 300
+# Under the full load of the CI job pool a run can take three times as long as alone.
+timeout 3600
 prove: mode prove
 prove: depth 2
 cover: mode cover

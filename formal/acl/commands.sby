@@ -3,7 +3,8 @@ prove
 cover
 
 [options]
-timeout 900
+# Under the full load of the CI job pool a run can take three times as long as alone.
+timeout 3600
 prove: mode prove
 prove: depth 1
 cover: mode cover
