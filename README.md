@@ -223,8 +223,12 @@ is synthesized and timed. The detail is in the results notes
 | Capacity of the reference build | reported | 1,000 rules fit in one list (778 of 2,048 rows); of 4,000 and 8,000, the first 2,812 and 4,375 fit (`capacity`) | `make test` |
 | RTL line coverage, small and reduced builds | 90% | 375 of 375 (100%) | `make coverage` |
 | RTL branch coverage, small and reduced builds | 90% | 181 of 181 (100%) | `make coverage` |
-| Covergroup bins and cover properties | every point | COVER_POINTS | `make coverage` |
-FORMAL_ROWS
+| Covergroup bins and cover properties | every point | 117 of 117: the 16 cover properties of the checkers and 101 covergroup bins | `make coverage` |
+| Slot order: a lookup reading an entry gets the last write whose slot came before its own, through holds and resets | proved for the root, the levels, the bucket ways, the spill and the result table | proved at the small build for any one entry of each table, k-induction depth 1 | `make formal` |
+| Commands: one in flight, granted in the first idle unheld slot, never carrying a key, executed once at the home stage, `CMD_PENDING` and `CMD_BUSY` at the specified edges, readback before done | proved | proved at the small build, k-induction depth 1 | `make formal` |
+| Keys to results: one result per taken key, in order, at exactly the stated latency, through holds and resets | proved | proved at the small build (23 unheld cycles), k-induction depth 1 | `make formal` |
+| Best of N: the lowest (priority, rule ID) of the valid candidates, in the select, the eight-way row and the 32-entry spill, and the lower of the two in the merge | proved | proved, k-induction depth 1 to 2 | `make formal` |
+| Command entry within 1,024 unheld cycles when the upstream leaves an idle slot in every 1,024 | proved | proved at the small build with the full 1,024-cycle window, k-induction depth 1 | `make formal` |
 | Mutants (rows M63 to M94, M91 left out) | each killed or proved equivalent, at most two waived | 30 of 31 killed, M78 waived | `make mutants` |
 | Setup slack, reference build | at least 0 at 3,000 ps, slow corner | +584.7 ps, 90,408 cells, 80 macros | `make synth-acl` |
 | Setup slack, reduced build | at least 0 at 3,000 ps | +658.9 ps, 75,644 cells, 65 macros | `make synth-acl-reduced` |
@@ -262,19 +266,23 @@ FORMAL_ROWS
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
-`make test` and `make mutants` for the three blocks, and `make formal` and
-`make coverage` for the policer and the shaper. `.ci/run` installs what the
-flow needs and calls it. Synthesis (`make synth` and `make synth-1k` for the
-policer, `make synth-shp` and `make synth-shp-1k` for the shaper,
-`make synth-acl` and `make synth-acl-reduced` for the ACL lookup), the
-layouts (`make pnr`, `make pnr-shp`) and the equivalence proofs of three
-mutant rows (`make mutants-equiv`) run outside CI. The tool notes in `tools/` say which tool runs each step.
-After lint and elaboration, `make ci` runs the tests, proofs, coverage runs
-and mutants side by side in one pool of job slots, longest builds first.
-`.ci/run` on a fresh clone with an
-empty HOME, took about 19 minutes on 8 cores: 364 test runs (105 policer, 166
-shaper, 93 ACL), 28 proof and cover runs, the coverage runs of the policer and
-the shaper, and 92 mutant rows.
+`make test`, `make formal`, `make coverage` and `make mutants` for the three
+blocks. `.ci/run` installs what the flow needs and calls it. Synthesis
+(`make synth` and `make synth-1k` for the policer, `make synth-shp` and
+`make synth-shp-1k` for the shaper, `make synth-acl` and
+`make synth-acl-reduced` for the ACL lookup), the layouts (`make pnr`,
+`make pnr-shp`, `make pnr-acl`) and the equivalence proofs of three mutant
+rows (`make mutants-equiv`) run outside CI. The tool notes in `tools/` say
+which tool runs each step. After lint and elaboration, `make ci` runs the
+tests, proofs, coverage runs and mutants side by side in one pool of job
+slots, longest builds first. `.ci/run` on a fresh clone with an empty
+HOME, before the ACL's proofs were added, took about 44 minutes on 8 cores
+that other work shared: 390 test runs (117 policer, 166 shaper, 107 ACL), 28
+proof and cover runs, the coverage runs of the three blocks and 92 mutant
+rows. The ACL's 26 proof and cover runs (`make formal-acl`) were then run
+beside other work, and under that load the deepest cover took over 15
+minutes, so the whole run is now expected to exceed half an hour even on a
+quiet machine.
 
 ## Known issues
 
@@ -353,7 +361,10 @@ the shaper, and 92 mutant rows.
 ### ACL lookup
 
 - The proofs run on the small build (4 lists, two levels of 16 entries, four
-  ways of eight rows, 4 spill entries). PROOF_LIMITS
+  ways of eight rows, 4 spill entries). Every
+  memory of that build is made of flops, so the macro form of the RAM
+  wrapper is in no proof (its unit testbench checks it). The slot-order
+  proofs watch one entry of one table at a time, chosen by the solver.
 - Coverage runs on the small and reduced builds only. The reference build,
   the layout's netlists and the RAM wrapper it shares with the policer are
   not in the ACL's figures, and Verilator gives the assignment-only rule
