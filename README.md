@@ -396,3 +396,7 @@ quiet machine.
   not made smaller.
 - M78 is waived: it reads one completion past the registers' array, which no
   simulation can see (mutant notes).
+- `make ci` aims at about half an hour on 8 cores. With the ACL's coverage and
+  proofs it took 44 minutes on a shared machine before the proofs were added,
+  and their deepest covers take several minutes each, so it now runs longer
+  than that aim. No test, seed or proof was removed to shorten it.
