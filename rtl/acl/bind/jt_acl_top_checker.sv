@@ -301,6 +301,26 @@ module jt_acl_top_checker
     end
   end
 
+  // An accepted command names a table of the build and an index inside it.
+  function automatic logic command_legal(command_t command);
+    int code;
+    int index;
+    code  = int'(command.target);
+    index = int'(command.index);
+    if (code == int'(TABLE_ROOT)) return index < NUM_LISTS;
+    if (code <= MAX_LEVELS) return code <= LEVELS && index < LEVEL_SIZE;
+    if (code == int'(TABLE_BUCKET)) begin
+      return (index >> WAY_INDEX_W) < ROWS && index % (1 << WAY_INDEX_W) < WAYS;
+    end
+    if (code == int'(TABLE_SPILL)) return index < SPILL_ENTRIES;
+    if (code == int'(TABLE_RESULT)) return index < RULE_IDS;
+    return 1'b0;
+  endfunction
+
+  a_accept_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) command_accept |=> command_legal(csr_ing_command))
+  else $error("illegal command accepted: table %0d index %0d", csr_ing_command.target, csr_ing_command.index);
+
   a_busy_specified :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_busy == spec_busy)
   else $error("CMD_BUSY %0b, expected %0b", cmd_busy, spec_busy);
