@@ -166,12 +166,12 @@ Host slots
 ~~~~~~~~~~
 
 A host command that touches the queue, node or port state (commit and read)
-takes a slot: a cycle in which no queue is selected. The command can take its
-slot from the first cycle in which the response to its ``COMMAND`` write is
-valid. It takes the first such cycle with no selectable queue, and once it has
-waited 1,024 cycles it takes the next cycle whatever the traffic, in which case
-no queue is selected in that cycle. Host slots therefore cost at most one
-dequeue in 1,024 cycles.
+takes a slot: a cycle in which no queue is selected. With b the first cycle in
+which the response to its ``COMMAND`` write is valid, the command takes the
+first cycle from b on with no selectable queue, or cycle b + 1,024 if each of
+cycles b to b + 1,023 had one. It takes cycle b + 1,024 whatever the traffic,
+and no queue is selected in it. Host slots therefore cost at most one dequeue
+in 1,024 cycles.
 
 Ops are ordered by the cycle of their selection or slot. An op sees the effect
 of every op with an earlier cycle and of none with a later one, whatever their
@@ -397,7 +397,8 @@ zero. The header ``sw/jt_shp_regs.h`` gives the same map to software.
      - ``READ_FLAGS``
      - RO
      - 0
-     - [0] enable, [1] head, [2] ok, [3] in flight, [4] calendar
+     - [0] enable, [1] head, [2] ok, [3] in flight, [4] calendar, as
+       defined under Read
 
 Access rules
 ~~~~~~~~~~~~
@@ -421,10 +422,13 @@ it had no effect at all.
 The slave takes one write and one read at a time. ``awready``, ``wready`` and
 ``arready`` are registers. They are low while ``rst_n`` is low and rise at the
 first clock edge after reset, so an access offered in the first cycle after
-reset is accepted at the second edge after reset. A write takes effect at the
-clock edge that raises its response, so the register holds the new value in
-the first cycle BVALID is high. A read samples the register at the clock edge
-that raises its response.
+reset is accepted at the second edge after reset. From then on each is high
+exactly while its channel holds no request. It falls at the edge that takes a
+request and rises at the edge that takes the response.
+
+A write takes effect at the clock edge that raises its response, so the
+register holds the new value in the first cycle BVALID is high. A read samples
+the register at the clock edge that raises its response.
 
 Commands
 --------
@@ -451,9 +455,10 @@ ignored for the port.
      - read
      - Copies the profile, TAT and flags to the ``READ_*`` registers.
 
-``CMD_BUSY`` is set when the command write is accepted and clears at the
-write-back of its op, when the ``READ_*`` registers hold its results. Each
-command takes one host slot, at time t.
+Each command takes one host slot, at time t. ``CMD_BUSY`` is set when the
+command write is accepted. Like a dequeue, the op of a command whose slot is
+in cycle g writes back at the end of cycle g + 7, so ``CMD_BUSY`` is clear and
+the ``READ_*`` registers hold its results from cycle g + 8.
 
 Commit
 ~~~~~~
@@ -467,8 +472,8 @@ slot of the commit that disables it. A dequeue selected before that cycle
 still leaves and is debited.
 
 After a commit the ``READ_*`` registers hold the new profile, the TAT after
-the commit and the flags of the target in the cycle of the slot, before the
-commit's own changes.
+the commit and the flags of the target sampled in the cycle of the slot as
+for a read, before the commit's own changes.
 
 The port's profile has no enable, and ``READ_CONTROL`` bit 0 reads as zero
 after a command to the port. A commit to the port applies its interval,
@@ -482,6 +487,17 @@ after every op of an earlier cycle. The flags are sampled in the cycle of the
 slot. For a node, head and in flight read as zero. For the port, enable reads
 as one, ok is the port's ok flag and the other flags read as zero.
 
+The head flag is not the outstanding head of the head protocol. For a head
+offered in cycle x whose dequeue is on the port in cycle d, it reads 1 in
+cycles x + 2 to d, starting in the cycle in which the head makes its queue a
+candidate. A slot in cycle x + 1 therefore reads 0, and a slot in cycle d
+reads 1.
+
+The calendar flag is set by a write-back that leaves the entity in debt, and
+reads 1 from the cycle after it. It stays set until the calendar releases or
+drops the entity's entry. The cycle of that release or drop is not specified
+beyond the bounds given under Calendar.
+
 Reset and init
 --------------
 
@@ -492,12 +508,23 @@ Heads are taken, and the queue manager must send them again, from the first
 cycle after reset. No head is taken and no AXI transfer is accepted while
 ``rst_n`` is low.
 
+Reset asserts asynchronously, and the dequeue outputs are registers that reset
+clears, so they change as ``rst_n`` falls, at any phase of the clock. A
+dequeue on the port in the cycle in which ``rst_n`` falls can therefore reach
+a queue manager that keeps running either whole, not at all, or with some bits
+cleared, and a partly cleared one can name a queue that was never selected. A
+queue manager that is not reset with the block must take no dequeue from the
+port in that cycle. It can raise ``port_shp_pause`` at least six cycles
+before, in cycle r - 6 or earlier for ``rst_n`` falling in cycle r, and hold
+it high until then, so that no dequeue leaves in cycle r (see Pause).
+
 Init writes every queue and node profile and TAT to zero, one entry of each
-per clock, Q clocks in all. ``INIT_BUSY`` is set from reset until the last
-entry is written. Heads are taken during init, and selection and host slots
-start when init ends. After reset every queue and node is disabled, with a TAT
-of zero and its ok flag set, so nothing is dequeued before firmware commits a
-profile.
+per clock, in the first Q cycles after reset (the first cycle after reset
+counted as 1). ``INIT_BUSY`` is set from reset until the last entry is
+written, so it is clear from cycle Q + 1. Heads are taken during init, and
+selection and host slots start when init ends. After reset every queue and
+node is disabled, with a TAT of zero and its ok flag set, so nothing is
+dequeued before firmware commits a profile.
 
 Meetings on one queue, node or slot
 -----------------------------------
