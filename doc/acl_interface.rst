@@ -383,7 +383,7 @@ Tables
 
 A bucket index has the way in bits [2:0] and the row above them. Memory
 entries hold unknown values until written and keep their values through a
-reset. Spill valid bits and list enable bits are cleared by reset.
+reset (see Reset). Spill valid bits and list enable bits are cleared by reset.
 
 Host access
 -----------
@@ -514,7 +514,8 @@ every table sees the lookups and commands in slot order:
 Completion
 ~~~~~~~~~~
 
-``CMD_PENDING`` is set from acceptance until the command takes its slot.
+``CMD_PENDING`` is set from acceptance through the cycle g in which the
+command takes its slot, and is clear from cycle g + 1.
 ``CMD_BUSY`` is set from acceptance until the command completes: a write
 completes when its table is written, a read when its data is in the readback
 registers. A read of ``STATUS`` that shows ``CMD_BUSY`` clear after a read
@@ -555,15 +556,27 @@ The block has one clock domain and one reset. Reset clears every slot in the
 pipeline, the result ports, the command in flight and its pending state, the
 staging and readback registers, ``COMMAND``, every list enable, every spill
 valid bit and ``ERROR_COUNT``, and sets ``GLOBAL_DEFAULT`` to its reset value.
-Memory contents are kept, and a command cut short by reset has either written
-its table or not. After reset every list is disabled, so every key gets the
-global default until firmware enables a list.
+After reset every list is disabled, so every key gets the global default until
+firmware enables a list.
+
+Reset clears the list enables and spill valid bits and no other table bit.
+Apart from them, whenever ``rst_n`` falls no table entry changes except the
+one that the command in flight writes, and that entry holds either its old or
+its new value, whole.
 
 No key is taken and no AXI transfer is accepted while ``rst_n`` is low. A
 key offered in the first cycle after reset is taken. The AXI readies are low
 in the first cycle after reset and rise at its closing edge, so an access
 offered in that cycle is taken at the end of the second cycle. A result due
 from a key taken before reset is never delivered.
+
+Reset asserts asynchronously, and the result ports are registers that reset
+clears, so they change as ``rst_n`` falls, at any phase of the clock. A result
+on the ports in the cycle in which ``rst_n`` falls can therefore reach a
+following stage that keeps running either whole, not at all, or with some
+bits cleared, for example with part of its result word. A following stage
+that is not reset with the block must take no result from the ports in that
+cycle, for example by holding ``down_acl_hold`` high in it.
 
 Meetings on one entry
 ---------------------
@@ -592,7 +605,8 @@ Meetings on one entry
    * - a ``GLOBAL_DEFAULT`` write and a result
      - the result takes the value of the cycle before it first appears
    * - a reset during a command
-     - the command is dropped, written or not, and ``CMD_BUSY`` is clear
+     - ``CMD_BUSY`` is clear after reset, the entry the command writes holds
+       its old or its new value, whole, and no other entry changes
 
 Programming
 -----------
