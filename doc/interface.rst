@@ -571,12 +571,23 @@ field is ignored) and an unknown opcode.
        Refused while ``ENABLE`` is set.
 
 ``CMD_BUSY`` is set when the command write is accepted and clears when its
-results are in the readback registers. ``COMMAND_TIME`` then holds the
-timestamp of the command's last op. The init command sets both ``CMD_BUSY``
-and ``INIT_BUSY``, both clear when the pass ends, and ``COMMAND_TIME`` then
-holds the time base of the cycle the pass started. ``COMMAND`` reads back the
-meter and opcode as written, also for init. A command other than init waits for at
-most two idle slots per op it needs.
+results are in the readback registers. With the command's last op taken in
+cycle g, a snapshot or commit completes at the end of the 10th unheld cycle
+after g and a counter read at the end of the 15th, and ``CMD_BUSY`` is clear
+from the next cycle (g + 11 and g + 16 with no hold). ``COMMAND_TIME`` then
+holds the timestamp of the command's last op. The init command sets both
+``CMD_BUSY`` and ``INIT_BUSY``, both clear when the pass ends, and
+``COMMAND_TIME`` then holds the time base of the cycle the pass started.
+``COMMAND`` reads back the meter and opcode as written, also for init.
+
+Each op of a command other than init waits for at most two idle slots. For the
+first op the count starts in the first cycle in which the command's write
+response is valid. A commit asks for its commit op only after its snapshot op,
+taken in cycle g, has captured the old profile at the end of the 10th unheld
+cycle after g, so for the commit op the count starts in the next cycle (g + 11
+with no hold). With no descriptors and no sweep owed, a commit whose write
+response is first valid in cycle b therefore takes its snapshot op in cycle b
+and its commit op in cycle b + 11, the 12th idle slot.
 
 Commit
 ~~~~~~
@@ -587,9 +598,11 @@ command is accepted. Later writes to the staged profile do not affect it.
 The commit is one state op at its timestamp t. The meter is accrued to t with
 its old profile, then the new profile takes effect. With init both buckets are
 set to the new caps. Without init each bucket is clamped to its new cap. The
-update time becomes t. Packets with a timestamp before t are metered with the
-old profile and packets after t with the new one, whatever their distance from
-the commit in the pipeline.
+update time becomes t. Packets taken before the commit op are metered with the
+old profile and packets taken after it with the new one, whatever their
+distance from the commit in the pipeline. The order is that in which the ops
+are taken, which after a load of ``TIME`` can differ from the order of their
+timestamps.
 
 After the commit the snapshot registers hold the new profile, the buckets and
 the update time t, and ``COMMAND_TIME`` holds t. Before it the commit takes one
@@ -604,10 +617,21 @@ or counter op is in the pipeline. It then writes one word of each memory per
 clock, N clocks in all, whether or not the hold is high. ``INIT_BUSY`` is set
 from the command write, or from reset, until the last word is written.
 
+After reset the words are written in cycles 2 to N + 1, the first cycle after
+reset (see Reset) being cycle 1, and ``INIT_BUSY`` is clear from cycle N + 2.
+
+On command the pass starts in cycle p, whose time base ``COMMAND_TIME`` holds
+afterwards. With b the first cycle of the command's write response, p is at
+most two cycles after the 15th unheld cycle from b on (b + 16 with no hold),
+because an op taken in cycle b - 1 needs that long to leave the pipeline. The
+words are written in cycles p + 1 to p + N, and ``INIT_BUSY`` and ``CMD_BUSY``
+are clear from cycle p + N + 2.
+
 After init every profile is zero (srTCM, color-blind, byte mode, pass actions,
 zero rates and bursts), every bucket and counter is zero, and every update time
-is the value of the time base when its word was written. While init runs,
-descriptors are pass ops, because ``ENABLE`` cannot be set.
+is the value of the time base when its word was written. Init leaves the
+snapshot and counter registers as they were. While init runs, descriptors are
+pass ops, because ``ENABLE`` cannot be set.
 
 A load of ``TIME`` does not adjust any meter. After a load, meters are
 initialized or committed with init before metering is enabled.
@@ -617,10 +641,12 @@ Sweeper
 
 The sweeper keeps every meter current so that no elapsed time reaches half the
 time-base wrap. Every ``SWEEP_INTERVAL`` clocks it owes one more sweep, up to N
-owed. While it owes a sweep it asks for idle slots, and each granted slot
-sweeps the next meter in index order, wrapping from N-1 to 0. It sweeps every
-meter of the table, whatever ``METER_LIMIT`` says, and runs whenever init is
-not running. It has no enable.
+owed. A write of ``SWEEP_INTERVAL`` keeps the sweeps already owed, and the next
+one becomes owed once the clocks since the last one became owed reach the new
+value, or at once if they already have. While it owes a sweep it asks for
+idle slots, and each granted slot sweeps the next meter in index order,
+wrapping from N-1 to 0. It sweeps every meter of the table, whatever
+``METER_LIMIT`` says, and runs whenever init is not running. It has no enable.
 
 When the sweeper and a host command both wait for an idle slot they alternate,
 so each gets one of every two idle slots.
@@ -643,6 +669,14 @@ and starts init. Profile, bucket and counter memories are not reset, but init
 overwrites them. While ``rst_n`` is low no descriptor is taken and no AXI
 handshake completes, because the ready and valid outputs are low.
 
+Because the reset is asserted asynchronously and the verdict outputs are
+registers that it clears, they change as ``rst_n`` falls, at any phase of the
+clock. A verdict offered in the cycle in which ``rst_n`` falls can therefore
+reach the following stage whole, not at all, or with some bits cleared (a red
+verdict with its drop flag can arrive green, with part of its tag). The
+following stage must take no verdict in that cycle, for example by holding
+(``down_tcm_hold`` high), or must be reset with the block.
+
 The first cycle after reset is the cycle that ends with the first rising edge
 of ``clk`` at which ``rst_n`` is high. A descriptor offered in it is taken and
 passes with its pre-color (``ENABLE`` is clear). The AXI readies are still low
@@ -664,7 +698,7 @@ Where requests meet
    * - sweep or snapshot of a meter with its packets in flight
      - no verdict changes (see Accrual)
    * - commit of a meter with its packets in flight
-     - ordered by timestamp as in Commit
+     - ordered by the cycle taken, as in Commit
    * - packet and count op on one counter row
      - ordered by the slot each was taken in, as in Counters
    * - sweeper and host waiting for a slot
