@@ -152,6 +152,12 @@ is wired to every unit, and its slot carries only the command's operation,
 table and index. A command can only complete after the slot that carries it
 was granted, so the in-flight copy is stable for as long as any unit needs it.
 
+The command field of each home stage register (``ing_slot_s0`` and every
+``lvl_down_slot``), the result address of S4L+10 and the in-flight copy have
+no reset. A reset in mid-cycle then changes only the slot kinds at the home
+stages and the result unit's write flag, so a write enable can fall but not
+rise, and the address and data under it hold.
+
 Shared helpers
 --------------
 

@@ -397,13 +397,14 @@ module jt_acl_csr
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      command <= '0;
-      csr_units_data <= '0;
-    end else if (command_accept) begin
-      command <= command_written;
-      csr_units_data <= stage_words;
-    end
+    if (!rst_n) command <= '0;
+    else if (command_accept) command <= command_written;
+  end
+
+  // The entry copy is the write data of every table and has no reset, so that
+  // a reset in a write cycle does not change the data under the write.
+  always_ff @(posedge clk) begin
+    if (command_accept) csr_units_data <= stage_words;
   end
 
   assign csr_ing_pending = cmd_pending;

@@ -29,9 +29,11 @@ module jt_acl_ing
 
   localparam int LIST_INDEX_W = $clog2(NUM_LISTS);
 
-  logic  take;
-  logic  list_error;
-  slot_t slot_next;
+  logic                          take;
+  logic                          list_error;
+  slot_t                         slot_next;
+  logic     [SLOT_W-1:COMMAND_W] control_s0;  // the fields above the command
+  command_t                      command_s0;
 
   // RANGE CHECK
   // The list count is a power of two, so a list is in range when the bits
@@ -66,12 +68,23 @@ module jt_acl_ing
   end
 
   // S0
+  // The command has no reset, because it gives the root its write address
+  // and, with the slot kind, its write enable. A reset then changes only the
+  // kind, so the enable can fall but never rise, and the address holds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_slot_s0 <= '0;
+      control_s0 <= '0;
     end else if (!down_acl_hold) begin
-      ing_slot_s0 <= slot_next;
+      control_s0 <= slot_next[SLOT_W-1:COMMAND_W];
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!down_acl_hold) begin
+      command_s0 <= slot_next.command;
+    end
+  end
+
+  assign ing_slot_s0 = {control_s0, command_s0};
 
 endmodule

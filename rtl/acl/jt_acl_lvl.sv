@@ -40,32 +40,34 @@ module jt_acl_lvl
     $error("jt_acl_lvl: LEVEL %0d outside the root and %0d levels", LEVEL, LEVELS);
   end
 
-  logic                     lookup;
-  logic                     command;
-  logic                     command_write;
-  logic                     lookup_read;
-  logic                     command_read;
-  logic                     ram_read;
-  logic                     ram_write;
-  logic  [   ADDRESS_W-1:0] lookup_address;
-  logic  [   ADDRESS_W-1:0] ram_address;
-  logic  [      WORD_W-1:0] ram_read_data;
-  slot_t                    slot_r1;
-  slot_t                    slot_r2;
-  slot_t                    slot_r3;
-  logic                     lookup_read_r1;
-  logic                     lookup_read_r2;
-  logic                     lookup_read_r3;
-  logic                     command_read_r1;
-  logic                     command_read_r2;
-  logic                     command_read_r3;
-  node_t                    read_node;
-  logic  [PADDED_KEY_W-1:0] padded_key;
-  logic  [  GATHER_MAX-1:0] gathered;
-  logic  [      BASE_W-1:0] child_sum;
-  logic  [      BASE_W-1:0] child_address;
-  walk_t                    walk_next;
-  logic                     read_done;
+  logic                          lookup;
+  logic                          command;
+  logic                          command_write;
+  logic                          lookup_read;
+  logic                          command_read;
+  logic                          ram_read;
+  logic                          ram_write;
+  logic     [     ADDRESS_W-1:0] lookup_address;
+  logic     [     ADDRESS_W-1:0] ram_address;
+  logic     [        WORD_W-1:0] ram_read_data;
+  slot_t                         slot_r1;
+  slot_t                         slot_r2;
+  slot_t                         slot_r3;
+  logic                          lookup_read_r1;
+  logic                          lookup_read_r2;
+  logic                          lookup_read_r3;
+  logic                          command_read_r1;
+  logic                          command_read_r2;
+  logic                          command_read_r3;
+  node_t                         read_node;
+  logic     [  PADDED_KEY_W-1:0] padded_key;
+  logic     [    GATHER_MAX-1:0] gathered;
+  logic     [        BASE_W-1:0] child_sum;
+  logic     [        BASE_W-1:0] child_address;
+  walk_t                         walk_next;
+  logic                          read_done;
+  logic     [SLOT_W-1:COMMAND_W] down_control;  // the fields above the command
+  command_t                      down_command;
 
   // HOME STAGE
   assign lookup = up_lvl_slot.kind == SLOT_LOOKUP;
@@ -229,15 +231,27 @@ module jt_acl_lvl
   end
 
   // HOME + 4
+  // The output slot is the home stage of the next level, of the spill or of
+  // the bucket. Its command has no reset, because it gives those tables their
+  // write address and, with the slot kind, their write enables. A reset then
+  // changes only the kind, so an enable can fall but never rise.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lvl_down_slot <= '0;
+      down_control  <= '0;
       lvl_down_walk <= '0;
     end else if (!down_acl_hold) begin
-      lvl_down_slot <= slot_r3;
+      down_control  <= slot_r3[SLOT_W-1:COMMAND_W];
       lvl_down_walk <= walk_next;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!down_acl_hold) begin
+      down_command <= slot_r3.command;
+    end
+  end
+
+  assign lvl_down_slot = {down_control, down_command};
 
   // COMPLETION
   // A write completes at the home stage, a read when its word is out. The

@@ -153,6 +153,11 @@ package jt_acl_pkg;
     command_t           command;
   } slot_t;
 
+  // The command is the low field of a slot, so that a home stage register can
+  // keep it apart from the fields under reset.
+  localparam int SLOT_W = $bits(slot_t);
+  localparam int COMMAND_W = $bits(command_t);
+
   // WALK (root onwards)
   // use_global: disabled or out-of-range list, the miss result is the global
   // default rather than the list's own.

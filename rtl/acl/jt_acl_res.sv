@@ -92,14 +92,20 @@ module jt_acl_res
   end
 
   // RESULT STAGE REGISTERS
+  // The address has no reset, so that a reset in a write cycle lowers the
+  // write enable alone and leaves the address in place.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_s10   <= '0;
-      write_s10   <= 1'b0;
-      address_s10 <= '0;
+      track_s10 <= '0;
+      write_s10 <= 1'b0;
     end else if (!down_acl_hold) begin
       track_s10 <= track_s9;
       write_s10 <= result_command_s9 && !bkt_res_slot.command.read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!down_acl_hold) begin
       address_s10 <= lookup_s9 ? RESULT_INDEX_W'(rule_id_s9) :
           RESULT_INDEX_W'(bkt_res_slot.command.index);
     end
