@@ -1,5 +1,6 @@
 -F jt_acl_rtl.f
 ../models/fakeram7_2048x39.v
+bind/jt_acl_write_checker.sv
 bind/jt_acl_ing_checker.sv
 bind/jt_acl_lvl_checker.sv
 bind/jt_acl_spl_checker.sv

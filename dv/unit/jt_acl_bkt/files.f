@@ -5,6 +5,7 @@
 ../../../rtl/acl/jt_acl_best.sv
 ../../../rtl/acl/jt_acl_bkt.sv
 ../../../rtl/acl/jt_acl_spl.sv
+../../../rtl/acl/bind/jt_acl_write_checker.sv
 ../../../rtl/acl/bind/jt_acl_bkt_checker.sv
 ../../../rtl/acl/bind/jt_acl_spl_checker.sv
 tb_jt_acl_bkt.sv

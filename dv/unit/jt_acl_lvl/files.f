@@ -2,5 +2,6 @@
 ../../../rtl/jt_ram_1rw.sv
 ../../../rtl/models/fakeram7_2048x39.v
 ../../../rtl/acl/jt_acl_lvl.sv
+../../../rtl/acl/bind/jt_acl_write_checker.sv
 ../../../rtl/acl/bind/jt_acl_lvl_checker.sv
 tb_jt_acl_lvl.sv

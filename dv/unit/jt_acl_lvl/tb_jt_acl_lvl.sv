@@ -559,6 +559,7 @@ module tb_jt_acl_lvl;
 
     // ONE CYCLE
     task automatic step(phase_e phase, bit reset_now);
+      command_t kept_command;
       @(negedge clk);
       check_outputs();
       if (command_gap > 0) command_gap--;
@@ -568,7 +569,11 @@ module tb_jt_acl_lvl;
         up_lvl_slot = '0;
         up_lvl_walk = '0;
         hold = 1'($urandom());
+        kept_command = pipe[4].slot.command;
         for (int stage = 1; stage <= 4; stage++) pipe[stage] = '{default: '0};
+        // The output command has no reset. It keeps its value through a held
+        // reset and takes the cleared slot of home + 3 at an unheld edge.
+        if (hold) pipe[4].slot.command = kept_command;
         command_open = 1'b0;
         command_gap  = 0;
         for (int index = 0; index < DEPTH; index++) list_enable[index] = 1'b0;

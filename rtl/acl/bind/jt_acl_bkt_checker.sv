@@ -188,6 +188,21 @@ module jt_acl_bkt_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       bkt_csr_completion.done && shadow_read[READ_STAGE]);
 
+  // RESET IN A WRITE CYCLE
+  jt_acl_write_checker #(
+      .SELECTS  (WAYS),
+      .ADDRESS_W(ROW_BITS),
+      .DATA_W   (RULE_W),
+      .DECODE_W (COMMAND_W)
+  ) u_write_checker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_select(way_write),
+      .address     (home_row),
+      .write_data  (csr_bkt_data[RULE_W-1:0]),
+      .decode      (lvl_bkt_slot.command)
+  );
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule

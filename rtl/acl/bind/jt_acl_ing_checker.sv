@@ -29,8 +29,9 @@ module jt_acl_ing_checker
   // asynchronous reset flops.
   // verilator lint_off SYNCASYNCNET
 
-  logic  out_of_range;
-  slot_t expected_s0;
+  logic     out_of_range;
+  slot_t    expected_s0;
+  command_t expected_command;
 
   assign out_of_range = int'(up_acl_list) >= NUM_LISTS;
 
@@ -50,21 +51,30 @@ module jt_acl_ing_checker
         expected_s0.list_error <= out_of_range;
       end else if (csr_ing_pending) begin
         expected_s0.kind <= SLOT_COMMAND;
-        expected_s0.command <= csr_ing_command;
       end
+    end
+  end
+
+  // The unit's command has no reset, so a reset leaves it as it was until the
+  // next unheld edge.
+  always_ff @(posedge clk) begin
+    if (!down_acl_hold) begin
+      expected_command <= !up_acl_valid && csr_ing_pending ? csr_ing_command : '0;
     end
   end
 
   // SLOT
   a_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_slot_s0 == expected_s0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_slot_s0[SLOT_W-1:COMMAND_W] == expected_s0[SLOT_W-1:COMMAND_W] &&
+      ing_slot_s0.command == expected_command);
 
   a_slot_kind :
   assert property (@(posedge clk) disable iff (!rst_n) ing_slot_s0.kind != 2'd3);
 
   a_idle_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_slot_s0.kind == SLOT_IDLE |-> ing_slot_s0 == '0);
+      ing_slot_s0.kind == SLOT_IDLE |-> ing_slot_s0[SLOT_W-1:COMMAND_W] == '0);
 
   a_command_without_key :
   assert property (@(posedge clk) disable iff (!rst_n)

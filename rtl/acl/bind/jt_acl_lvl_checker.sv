@@ -34,23 +34,25 @@ module jt_acl_lvl_checker
   localparam bit IS_ROOT = LEVEL == 0;
   localparam table_e TABLE = table_e'(LEVEL);
   localparam int WORD_W = IS_ROOT ? ROOT_W : NODE_W;
+  localparam int MEMORY_W = IS_ROOT ? ROOT_RAM_W : NODE_W;
   localparam int ADDRESS_W = $clog2(IS_ROOT ? NUM_LISTS : LEVEL_SIZE);
   localparam int SHADOW_LAST = LEVEL_STAGES;
 
   // SLOT SHADOW
   // Entry k holds the slot that was at the home stage k unheld edges ago.
-  slot_t                 shadow_r       [1:SHADOW_LAST];
-  logic                  held_r;
-  slot_t                 down_slot_r;
-  walk_t                 down_walk_r;
-  logic  [MAX_SPILL-1:0] spill_mask_r;
-  logic                  home_lookup;
-  logic                  home_command;
-  logic                  lookup_due;
-  logic                  write_due;
-  logic                  read_due;
-  logic  [ADDRESS_W-1:0] lookup_address;
-  int                    commands_open;
+  slot_t                    shadow_r       [1:SHADOW_LAST];
+  command_t                 down_command;
+  logic                     held_r;
+  slot_t                    down_slot_r;
+  walk_t                    down_walk_r;
+  logic     [MAX_SPILL-1:0] spill_mask_r;
+  logic                     home_lookup;
+  logic                     home_command;
+  logic                     lookup_due;
+  logic                     write_due;
+  logic                     read_due;
+  logic     [ADDRESS_W-1:0] lookup_address;
+  int                       commands_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,6 +64,14 @@ module jt_acl_lvl_checker
       for (int stage = 2; stage <= SHADOW_LAST; stage++) begin
         shadow_r[stage] <= shadow_r[stage-1];
       end
+    end
+  end
+
+  // The unit's output command has no reset, so a reset leaves it as it was
+  // until the next unheld edge.
+  always_ff @(posedge clk) begin
+    if (!down_acl_hold) begin
+      down_command <= shadow_r[SHADOW_LAST-1].command;
     end
   end
 
@@ -108,7 +118,9 @@ module jt_acl_lvl_checker
 
   // SLOT DELAY
   a_slot_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) lvl_down_slot == shadow_r[SHADOW_LAST]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_down_slot[SLOT_W-1:COMMAND_W] == shadow_r[SHADOW_LAST][SLOT_W-1:COMMAND_W] &&
+      lvl_down_slot.command == down_command);
 
   a_kind_and_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -259,6 +271,20 @@ module jt_acl_lvl_checker
   c_read_held_at_data :
   cover property (@(posedge clk) disable iff (!rst_n)
       shadow_r[3].kind == SLOT_COMMAND && shadow_r[3].command.target == TABLE && down_acl_hold);
+
+  // RESET IN A WRITE CYCLE
+  jt_acl_write_checker #(
+      .ADDRESS_W(ADDRESS_W),
+      .DATA_W   (MEMORY_W),
+      .DECODE_W (COMMAND_W)
+  ) u_write_checker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_select(ram_write),
+      .address     (ram_address),
+      .write_data  (csr_lvl_data[MEMORY_W-1:0]),
+      .decode      (up_lvl_slot.command)
+  );
 
   // verilator lint_on SYNCASYNCNET
 

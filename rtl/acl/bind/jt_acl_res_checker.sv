@@ -194,6 +194,21 @@ module jt_acl_res_checker
     res_down_valid && res_down_result.hit |-> res_down_result.result === word_out)
   else $error("hit result is not the result memory word");
 
+  // RESET IN A WRITE CYCLE
+  // The write enable is a register of its own, so nothing is decoded.
+  jt_acl_write_checker #(
+      .ADDRESS_W(INDEX_BITS),
+      .DATA_W   (RESULT_W),
+      .DECODED  (1'b0)
+  ) u_write_checker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_select(memory_write),
+      .address     (memory_address),
+      .write_data  (csr_res_data[RESULT_W-1:0]),
+      .decode      (1'b0)
+  );
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -19,9 +19,10 @@ module jt_acl_spl_checker
     input completion_t spl_csr_completion,
 
     // Entry state and the select inputs
-    input logic       [SPILL_ENTRIES-1:0] entry_valid,
-    input logic       [SPILL_ENTRIES-1:0] entry_write,
-    input candidate_t                     entry_candidate[SPILL_ENTRIES]
+    input logic       [            SPILL_ENTRIES-1:0] entry_valid,
+    input logic       [            SPILL_ENTRIES-1:0] entry_write,
+    input logic       [index_bits(SPILL_ENTRIES)-1:0] entry_index,
+    input candidate_t                                 entry_candidate[SPILL_ENTRIES]
 );
 
   // The linter takes disable iff as a synchronous use of rst_n.
@@ -124,6 +125,21 @@ module jt_acl_spl_checker
   c_candidate_under_hold :
   cover property (@(posedge clk) disable iff (!rst_n) spl_res_candidate.valid && down_acl_hold);
 
+  // RESET IN A WRITE CYCLE
+  jt_acl_write_checker #(
+      .SELECTS  (SPILL_ENTRIES),
+      .ADDRESS_W(ENTRY_BITS),
+      .DATA_W   (RULE_W - 1),
+      .DECODE_W (COMMAND_W)
+  ) u_write_checker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_select(entry_write),
+      .address     (entry_index),
+      .write_data  (csr_spl_data[RULE_W-1:1]),
+      .decode      (lvl_spl_slot.command)
+  );
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule
@@ -142,5 +158,6 @@ bind jt_acl_spl jt_acl_spl_checker #(
     .spl_csr_completion(spl_csr_completion),
     .entry_valid       (entry_valid),
     .entry_write       (entry_write),
+    .entry_index       (home_entry),
     .entry_candidate   (entry_candidate)
 );
