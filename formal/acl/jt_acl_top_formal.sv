@@ -219,6 +219,8 @@ module jt_acl_top_formal
   command_t              command_now;
   logic [STAGE_W-1:0]    data_r;
   logic [STAGE_W-1:0]    data_now;
+  logic                  data_known_r;  // a command was accepted since the start
+  logic                  data_known_now;
   logic                  pending_r;
   logic                  pending_now;
   logic                  grant_now;
@@ -241,6 +243,7 @@ module jt_acl_top_formal
     end
   end
 
+  assign data_known_now = accept_now || data_known_r;
   assign pending_now = accept_now || pending_r;
   assign grant_now = pending_now && !up_acl_valid && unheld;
   assign complete_now = granted_r && unheld && edges_r == command_edges(command_r) - 1'b1;
@@ -249,14 +252,12 @@ module jt_acl_top_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       command_r <= '0;
-      data_r    <= '0;
       pending_r <= 1'b0;
       granted_r <= 1'b0;
       edges_r   <= '0;
       busy_r    <= 1'b0;
     end else begin
       command_r <= command_now;
-      data_r    <= data_now;
       pending_r <= pending_now && !grant_now;
       busy_r    <= busy_now && !complete_now;
       if (grant_now) begin
@@ -267,6 +268,18 @@ module jt_acl_top_formal
       end else if (granted_r && unheld) begin
         edges_r <= edges_r + 1'b1;
       end
+    end
+  end
+
+  // The in-flight entry has no reset, and an acceptance whose response a
+  // reset hides may still have loaded it. The record knows it again from the
+  // first acceptance after a reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_known_r <= 1'b0;
+    end else begin
+      data_known_r <= data_known_now;
+      data_r       <= data_now;
     end
   end
 
@@ -305,6 +318,15 @@ module jt_acl_top_formal
         slot.command.read == read;
   endfunction
 
+  // A slot register holds the carried slot. The command of a home stage
+  // register has no reset, so an idle slot left by a reset under hold may
+  // carry any command down the pipeline, and in an idle slot it is not
+  // compared.
+  function automatic logic holds_slot(slot_t held, slot_t slot);
+    if (slot.kind == SLOT_IDLE) return held[SLOT_W-1:COMMAND_W] == slot[SLOT_W-1:COMMAND_W];
+    return held == slot;
+  endfunction
+
   // SLOT INVARIANTS
   // Every slot register of the units holds the carried slot, and each
   // unit's own flags follow from it. These are proved with the properties.
@@ -320,23 +342,25 @@ module jt_acl_top_formal
         end
         if (carried[stage].kind != SLOT_COMMAND) assert (carried[stage].command == '0);
       end
-      assert (dut.ing_slot_s0 == carried[0]);
-      assert (dut.u_root.slot_r1 == carried[1]);
-      assert (dut.u_root.slot_r2 == carried[2]);
-      assert (dut.u_root.slot_r3 == carried[3]);
-      assert (dut.lvl_down_slot[0] == carried[4]);
-      assert (dut.u_bkt.slot_r[1] == carried[4*LEVELS+5]);
-      assert (dut.u_bkt.slot_r[2] == carried[4*LEVELS+6]);
-      assert (dut.u_bkt.slot_r[3] == carried[4*LEVELS+7]);
-      assert (dut.u_bkt.slot_r[4] == carried[4*LEVELS+8]);
-      assert (dut.bkt_res_slot == carried[4*LEVELS+9]);
+      assert (holds_slot(dut.ing_slot_s0, carried[0]));
+      assert (holds_slot(dut.u_root.slot_r1, carried[1]));
+      assert (holds_slot(dut.u_root.slot_r2, carried[2]));
+      assert (holds_slot(dut.u_root.slot_r3, carried[3]));
+      assert (holds_slot(dut.lvl_down_slot[0], carried[4]));
+      assert (holds_slot(dut.u_bkt.slot_r[1], carried[4*LEVELS+5]));
+      assert (holds_slot(dut.u_bkt.slot_r[2], carried[4*LEVELS+6]));
+      assert (holds_slot(dut.u_bkt.slot_r[3], carried[4*LEVELS+7]));
+      assert (holds_slot(dut.u_bkt.slot_r[4], carried[4*LEVELS+8]));
+      assert (holds_slot(dut.bkt_res_slot, carried[4*LEVELS+9]));
       for (int stage = 1; stage <= 3; stage++) begin
         assert (dut.u_bkt.access_r[stage].read == is_command(
             carried[4*LEVELS+4+stage], TABLE_BUCKET, 1'b1));
-        assert (dut.u_bkt.access_r[stage].way == carried[4*LEVELS+4+stage].command.index[2:0]);
+        if (carried[4*LEVELS+4+stage].kind != SLOT_IDLE) begin
+          assert (dut.u_bkt.access_r[stage].way == carried[4*LEVELS+4+stage].command.index[2:0]);
+        end
       end
       assert (dut.u_res.write_s10 == is_command(carried[4*LEVELS+10], TABLE_RESULT, 1'b0));
-      if (carried[4*LEVELS+10].kind != SLOT_LOOKUP) begin
+      if (carried[4*LEVELS+10].kind == SLOT_COMMAND) begin
         assert (dut.u_res.address_s10 == RESULT_BITS'(carried[4*LEVELS+10].command.index));
       end
     end
@@ -359,10 +383,10 @@ module jt_acl_top_formal
     end else begin : g_level
       always_comb begin
         if (rst_n && INVARIANTS) begin
-          assert (dut.g_level[level].u_lvl.slot_r1 == carried[HOME+1]);
-          assert (dut.g_level[level].u_lvl.slot_r2 == carried[HOME+2]);
-          assert (dut.g_level[level].u_lvl.slot_r3 == carried[HOME+3]);
-          assert (dut.lvl_down_slot[level] == carried[HOME+4]);
+          assert (holds_slot(dut.g_level[level].u_lvl.slot_r1, carried[HOME+1]));
+          assert (holds_slot(dut.g_level[level].u_lvl.slot_r2, carried[HOME+2]));
+          assert (holds_slot(dut.g_level[level].u_lvl.slot_r3, carried[HOME+3]));
+          assert (holds_slot(dut.lvl_down_slot[level], carried[HOME+4]));
           assert (dut.g_level[level].u_lvl.command_read_r1 == is_command(carried[HOME+1], level, 1'b1));
           assert (dut.g_level[level].u_lvl.command_read_r2 == is_command(carried[HOME+2], level, 1'b1));
           assert (dut.g_level[level].u_lvl.command_read_r3 == is_command(carried[HOME+3], level, 1'b1));
@@ -434,7 +458,8 @@ module jt_acl_top_formal
       if (s_axi_wready) assert (!w_full_r);
       assert (dut.u_csr.stage_words == stage_now);
       assert (dut.u_csr.command == command_now);
-      assert (dut.u_csr.csr_units_data == data_now);
+      if (data_known_now) assert (dut.u_csr.csr_units_data == data_now);
+      if (busy_now) assert (data_known_now);
       if (accept_now) a_accept_legal : assert (w_strobe_r == '1 && command_legal(w_data_r));
       if (busy_r) begin
         assert (command_legal({7'd0, command_r.read, 4'd0, 4'(command_r.target), command_r.index}));
