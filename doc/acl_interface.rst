@@ -561,8 +561,11 @@ firmware enables a list.
 
 Reset clears the list enables and spill valid bits and no other table bit.
 Apart from them, whenever ``rst_n`` falls no table entry changes except the
-one that the command in flight writes, and that entry holds either its old or
-its new value, whole.
+one that the command in flight writes. That entry holds either its old or its
+new value, whole, unless ``rst_n`` falls within the setup and hold window of
+the clock edge that makes the write, which can leave it unknown. Firmware
+that cannot tell whether a command completed before a reset writes its entry
+again.
 
 No key is taken and no AXI transfer is accepted while ``rst_n`` is low. A
 key offered in the first cycle after reset is taken. The AXI readies are low
@@ -606,7 +609,8 @@ Meetings on one entry
      - the result takes the value of the cycle before it first appears
    * - a reset during a command
      - ``CMD_BUSY`` is clear after reset, the entry the command writes holds
-       its old or its new value, whole, and no other entry changes
+       its old or its new value, whole, and no other entry changes (see
+       Reset)
 
 Programming
 -----------
