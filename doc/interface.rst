@@ -647,6 +647,8 @@ value, or at once if they already have. While it owes a sweep it asks for
 idle slots, and each granted slot sweeps the next meter in index order,
 wrapping from N-1 to 0. It sweeps every meter of the table, whatever
 ``METER_LIMIT`` says, and runs whenever init is not running. It has no enable.
+While init runs the sweeper owes nothing and its interval count stays at
+zero, so it starts after init as after reset, at meter 0.
 
 When the sweeper and a host command both wait for an idle slot they alternate,
 so each gets one of every two idle slots.
