@@ -97,9 +97,14 @@ Tests by feature
    * - Reset in mid-traffic and mid-command, a key and an access in the
        first cycle after reset
      - ``reset_traffic``, ``reset_mid``, ``first_cycle``
+   * - Reset in every unheld cycle of a write's flight on every table, from
+       the slot to the cycle after the write cycle, and in and after a hold
+       of the write cycle, with the written entry, the entries its index
+       reaches with one bits cleared and its neighbours read back
+     - ``reset_write``
    * - A four-state start with unwritten memories
-     - ``four_state``, ``first_cycle``, ``reset_mid``, ``edit_random``,
-       ``row_reuse`` (``+FOUR_STATE``)
+     - ``four_state``, ``first_cycle``, ``reset_mid``, ``reset_write``,
+       ``edit_random``, ``row_reuse`` (``+FOUR_STATE``)
    * - Every kind of edit, checked after every write
      - ``edit_exhaustive``
    * - Edits under traffic, checked by both models
@@ -145,6 +150,31 @@ The edit options of ``edit_random`` are these:
   percent of the keys to lists that were never loaded. The run fails unless
   keys of disabled and out-of-range lists (where the build has them) were in
   flight across a change.
+
+A table's write cycle is the cycle closed by the write's completion edge, k
+unheld cycles after the slot, with k as the Completion section of the
+interface specification gives it. ``reset_write`` programs known contents
+first, into every entry of the small build's tables and, in the reduced
+build, into the root and spill tables whole and into the entries it reads
+back in the others. It then writes the bitwise complement of one target
+entry of each table and drops ``rst_n`` at the falling edge of one cycle of
+the write's flight, after that cycle's inputs are driven. Keys flow
+throughout, with random holds in every other case. After each reset the
+target must read back as its old or its new entry in full, and as the new
+one when the reset fell after the completion edge. The list enable and the
+spill valid bit must be clear, the other spill fields of every entry kept,
+and every other entry read back must match the table model. The lists are
+then enabled again and probed. The run fails unless every planned reset was
+placed, each table had one in its write cycle and in each hold variant, and
+each table read back both sides at least once.
+
+- A target index has ``+ONES=n`` one bits (9 by default) at random positions,
+  and the entries read back after each reset are those reached by clearing
+  any of them, the entries above and below, and those one zero bit above.
+  With n at the index width they are the whole table.
+- A table of at most ``+WHOLE_LIMIT=n`` entries (64 by default) is read back
+  whole after each reset in its writes, with the highest legal index as the
+  target.
 
 Unit testbenches
 ----------------

@@ -59,6 +59,19 @@ class jt_acl_env;
   jt_acl_command_record cut_command;  // write that the last reset may have cut short
   event released;
 
+  // RESET IN A COMMAND'S FLIGHT
+  // Armed before a command is written, bound to it at acceptance, and dropped at the falling edge
+  // of the cycle flight_reset_offset unheld cycles after its slot (a held cycle there if
+  // flight_reset_held), after that cycle's inputs are driven.
+  bit flight_reset_armed;
+  int flight_reset_offset;
+  bit flight_reset_held;
+  int flight_reset_length = 1;
+  jt_acl_command_record flight_reset_record;
+  jt_acl_command_record flight_reset_cut;  // command of the last flight reset
+  longint flight_reset_cycle = -1;
+  longint flight_resets;
+
   // REGISTER MODEL
   // Values of the current cycle; reads are checked before the writes of the cycle apply.
   bit [31:0] stage_words[8];
@@ -262,8 +275,45 @@ class jt_acl_env;
 
       // RESULT PORTS AND INPUTS
       drive_cycle(port);
+
+      // RESET IN A COMMAND'S FLIGHT
+      if (flight_reset_due()) begin
+        flight_reset_cut = flight_reset_record;
+        flight_reset_record = null;
+        flight_reset_cycle = cycle;
+        flight_resets++;
+        vif.rst_n = 0;
+        in_reset = 1;
+        reset_left = flight_reset_length;
+        first_access = 0;
+        enter_reset();
+        drive_idle();
+      end
     end
   endtask
+
+  // Unheld cycles before this one count from zero at the command's slot; a held cycle carries
+  // the count of the unheld cycle it delays.
+  function bit flight_reset_due();
+    longint unheld;
+    if (flight_reset_record == null || flight_reset_record.slot < 0) return 0;
+    unheld = last_held ? slot_count : slot_count - 1;
+    return last_held == flight_reset_held &&
+        unheld == flight_reset_record.slot + flight_reset_offset;
+  endfunction
+
+  function void arm_flight_reset(int offset, bit held, int cycles);
+    flight_reset_offset = offset;
+    flight_reset_held = held;
+    flight_reset_length = (cycles < 1) ? 1 : cycles;
+    flight_reset_record = null;
+    flight_reset_armed = 1;
+  endfunction
+
+  function void disarm_flight_reset();
+    flight_reset_armed = 0;
+    flight_reset_record = null;
+  endfunction
 
   function void enter_reset();
     resets++;
@@ -489,6 +539,10 @@ class jt_acl_env;
     record.accept_cycle = cycle;
     record.accept_slot = slot_count;
     commands_accepted++;
+    if (flight_reset_armed) begin
+      flight_reset_record = record;
+      flight_reset_armed = 0;
+    end
     if (current != null) begin
       if (current.slot < 0)
         fail($sformatf("command accepted in cycle %0d while the one of cycle %0d waits for its slot",

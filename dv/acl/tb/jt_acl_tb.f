@@ -16,5 +16,6 @@ jt_acl_tests.sv
 ../tests/directed/jt_acl_limit_tests.sv
 ../tests/directed/jt_acl_probe_tests.sv
 ../tests/directed/jt_acl_cover_tests.sv
+../tests/directed/jt_acl_reset_tests.sv
 jt_acl_test_list.sv
 tb_acl.sv
