@@ -292,6 +292,8 @@ hunting faults in ordinary operation, at limits, errors and mode changes, and
 against the budgets. Once the RTL was integrated, a second reviewer who had
 not worked on it read it against the specification and ran a random bench of
 its own against all three builds and four other parameter sets (A6 to A8).
+A9 came from a later reading of the table write path against the Reset
+section of the specification.
 Test names are those of ``dv/acl/tests.list``, and of ``dv/tests.list`` for
 the wrapper benches.
 
@@ -402,6 +404,29 @@ the wrapper benches.
        completes, and the testbench checks ``CMD_PENDING`` and ``CMD_BUSY``
        against it in every ``STATUS`` read.
      - ``commands``, ``hold_flight``
+   * - A9
+     - A reset falls late in a table's write cycle, shortly before the edge
+       that makes the write, for example of bucket row 700 way 3. The write
+       enable, address and data came from registers that ``rst_n`` clears,
+       each through its own delay, and the RAM wrapper passes them to the
+       macro or flop array. At the edge the memory could see the enable still
+       high with the address and data part way to zero, and write a torn
+       word into the target or into a row whose index keeps only some of the
+       target's one bits, which can belong to another list. Its keys then get
+       a wrong rule or result with no error.
+     - high (silent corruption of a kept table)
+     - The command field of the home-stage slot registers, the result
+       address and the in-flight entry have no reset. A reset then changes
+       only the slot kinds and the result write flag, so a write enable can
+       fall but not rise, and the address, data and select decode hold until
+       the edge. The specification's Reset section states what firmware may
+       rely on, including the setup and hold window of the write edge.
+     - The write-port check of the bound checkers (the address, data and
+       decode of every table held from the fall of ``rst_n`` to the next
+       edge, no select rising), driven by ``reset_write`` (a reset in every
+       cycle of a write's flight on every table, with read-back) and
+       ``reset_mid``, which fire on every table on the RTL before the fix;
+       ``make pnr-acl`` and ``make synth-acl`` on the fixed design
 
 Cases the plan's reviewer worked through and found sound: a lookup and a
 command one slot apart on the same entry at every home stage, with and without

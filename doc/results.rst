@@ -745,7 +745,8 @@ ACL lookup
 Tests
 ~~~~~
 
-``make test`` runs 107 ACL runs on fixed seeds, about 32 CPU-minutes: the unit
+``make test`` runs 113 ACL runs on fixed seeds, about 47 CPU-minutes on a
+loaded machine: the unit
 testbenches of the tree level and the bucket row (three seeds each), and
 top-level tests on the small, reduced and reference builds. Every result of
 every top-level run is compared bit for bit with the table model and checked
@@ -786,6 +787,14 @@ plan.
        checked after every single write
    * - Results checked by the rule model
      - 71,893,721, 0 errors
+   * - Resets in a write's flight
+     - 82 a run on the small build and 138 on the reduced, in every unheld
+       cycle from the slot to the cycle after the write on every table and
+       in and after a hold of the write cycle (``reset_write``). Every
+       target read back as its old or new entry whole, every other entry read
+       back as the model has it, and the bound checkers saw no write address,
+       data or select decode change between the fall of ``rst_n`` and the
+       next edge.
 
 Capacity
 ~~~~~~~~
@@ -830,11 +839,9 @@ Synthesis
 
 Both builds meet 3,000 ps at the slow corner, so no path needed another
 stage. The worst path at both sizes runs from the hold input, which the
-constraints let arrive at 2,000 ps, to the bucket way memories: the write
-enables of the macros at the reduced build and a wrapper's read-valid
-register at the reference build. The figures are those of the design with
-the read-word capture in the RAM wrappers, which added 2,368 flops at the
-reference build.
+constraints let arrive at 2,000 ps, to the chip enables of the bucket way
+macros. The figures are those of the design whose table write path keeps its
+address and data through a reset.
 
 .. list-table::
    :header-rows: 1
@@ -843,11 +850,11 @@ reference build.
      - Reference (``make synth-acl``)
      - Reduced (``make synth-acl-reduced``)
    * - Setup slack at 3,000 ps
-     - +584.7 ps
-     - +658.9 ps
+     - +508.8 ps
+     - +651.7 ps
    * - Cells
-     - 90,408
-     - 75,644
+     - 94,272
+     - 76,309
    * - Macros (fakeram7_2048x39)
      - 80
      - 65
@@ -861,26 +868,26 @@ Worst endpoint slack by unit, in ps:
      - Reference (``make synth-acl``)
      - Reduced (``make synth-acl-reduced``)
    * - ``u_ing``
-     - +694.8
-     - +713.2
+     - +665.0
+     - +709.6
    * - ``u_root``
-     - +692.6
-     - +704.5
+     - +641.8
+     - +688.9
    * - ``g_level[1]`` to ``g_level[4]``
-     - +692.6, +678.5, +692.6, +692.6
-     - +700.1, +695.8, +709.1, +708.8
+     - +616.6, +639.6, +619.8, +604.7
+     - +695.7, +702.8, +695.3, +704.3
    * - ``u_spl``
-     - +692.6
-     - +694.6
-   * - ``u_bkt``
-     - +584.7
-     - +658.9
-   * - ``u_res``
-     - +692.6
+     - +646.6
      - +698.7
+   * - ``u_bkt``
+     - +508.8
+     - +651.7
+   * - ``u_res``
+     - +659.7
+     - +704.8
    * - ``u_csr``
-     - +701.3
-     - +703.5
+     - +616.0
+     - +703.0
 
 Layout
 ~~~~~~
@@ -891,8 +898,9 @@ the OpenROAD flow scripts from ``syn/pnr/acl.mk`` and ``syn/jt_acl_top.sdc``,
 proves the synthesized and routed netlists equal to the RTL, and runs
 ``smoke`` and ``four_state`` on both netlists from unknown register and
 memory contents. The reference build is synthesized and timed only. The
-first layout of the design with the read-word capture met every criterion,
-with the flow's own macro placement, so no second attempt was made.
+first layout of the design whose table write path keeps its address and data
+through a reset met every criterion, with the flow's own macro placement, so
+no second attempt was made.
 
 .. list-table::
    :header-rows: 1
@@ -901,25 +909,25 @@ with the flow's own macro placement, so no second attempt was made.
      - Measured
      - Required
    * - Nets routed
-     - 89,244 of 89,244
+     - 91,083 of 91,083
      - all
    * - Router DRC violations
      - 0
      - 0
    * - Setup slack WC / BC
-     - +333.8 ps / +446.7 ps
+     - +289.0 ps / +361.2 ps
      - at least 0 at 3,000 ps
    * - Hold slack WC / BC
-     - +30.2 ps / +22.0 ps
+     - +2.1 ps / +24.8 ps
      - at least 0
-   * - Hold input to 16,421 flops, setup WC / BC
-     - +333.8 ps / +471.7 ps
+   * - Hold input to 16,447 flops, setup WC / BC
+     - +289.0 ps / +398.4 ps
      - at least 0 with a 2,000 ps input delay
    * - Hold input to 130 enable pins of the 65 macros, setup WC / BC
-     - +359.1 ps / +446.7 ps
+     - +333.1 ps / +361.2 ps
      - at least 0 with a 2,000 ps input delay
    * - Hold input, hold slack WC / BC (flops, macros)
-     - +30.2 ps and +112.6 ps / +151.4 ps and +167.1 ps
+     - +100.7 ps and +144.1 ps / +208.4 ps and +222.1 ps
      - at least 0
    * - Ports without a minimum or maximum delay
      - 0
@@ -938,10 +946,11 @@ with the flow's own macro placement, so no second attempt was made.
        known
      - pass
 
-The worst setup path at WC runs from the hold input through eleven levels of
-its buffer tree to an intake slot register, whose data pin also carries hold
-buffers for the key inputs. The worst hold path at WC ends at a RAM wrapper's
-read flag in a bucket way. The layout has 85,311 standard cells and 65 macros
-on a 766 um by 766 um die (core utilization 40%), and the layout step takes
-about nine minutes with 5 threads on a loaded machine.
+The worst setup path at WC runs from the hold input through fourteen levels
+of its buffer tree to an intake slot register, whose data pin also carries
+seven hold buffers for the key inputs. The worst hold path at WC runs from a
+tag input to the same register, with 2.1 ps to spare. The layout has 87,170
+standard cells and 65 macros on a 766 um by 766 um die (core utilization
+40%), and the layout step took six and a half minutes with 6 threads beside
+a test run.
 

@@ -172,9 +172,13 @@ buckets. Table writes travel down the pipeline in idle slots, so every lookup
 sees the tables as of its own slot and lists can be edited under full traffic
 without a misclassified key.
 
-The ACL lookup is at release 1.0. It has every feature of its interface
+The ACL lookup is at release 1.0.1. It has every feature of its interface
 specification, passes layout sign-off at the reduced build, and has no known
-data corruption or hang. What is left is in the known issues below.
+data corruption or hang. What is left is in the known issues below. The
+change since 1.0 is in the table write path, whose address and data
+registers have no reset, so that a reset falling in a write cycle lowers the
+write enable alone and no entry but the written one can change (design
+review, ACL lookup, finding A9).
 
 ```
  up_acl_*                                                           acl_down_*
@@ -216,7 +220,8 @@ is synthesized and timed. The detail is in the results notes
 | --- | --- | --- | --- |
 | Throughput | one result per clock in every mix, no cycle lost to a command | one result per taken key in every run, commands at their highest rate included | `make test` |
 | Latency | fixed, at most 32 unheld cycles | exactly 31 (reference and reduced builds) and 23 (small build) on every key | `make test` |
-| Bit-exact results | every result equal to the table model | every result of the 101 top-level runs | `make test` |
+| Bit-exact results | every result equal to the table model | every result of the 107 top-level runs | `make test` |
+| Reset in a table's write cycle | no entry changes but the written one, which is old or new whole | a reset in every cycle of a write's flight on every table, and in a held write cycle: every target old or new, every other entry read back unchanged, the write port held from the fall of `rst_n` to the edge (`reset_write` and the bound checkers) | `make test` |
 | Hitless edits under traffic of one key per clock | old or new best, one change per key, over at least 10,000 edits | 13,614 edits, 0 errors, 8,297 of them with idle slots at the 1-in-1,024 limit (the reference build's included), with resets and `GLOBAL_DEFAULT` changes in the middle of edits (`edit_random`, `swap_spill`, `row_reuse`) | `make test` |
 | Command completion | at the edge the specification gives | `STATUS` sampled in every cycle of each command's flight, on every table, reads and writes, with holds at every offset, on all three builds (`status_every_cycle`); completions planted one edge late on copies of the RTL are caught | `make test` |
 | Command entry | within 1,024 unheld cycles | at most 1,022 | `make test` |
@@ -230,12 +235,12 @@ is synthesized and timed. The detail is in the results notes
 | Best of N: the lowest (priority, rule ID) of the valid candidates, in the select, the eight-way row and the 32-entry spill, and the lower of the two in the merge | proved | proved, k-induction depth 1 to 2 | `make formal` |
 | Command entry within 1,024 unheld cycles when the upstream leaves an idle slot in every 1,024 | proved | proved at the small build with the full 1,024-cycle window, k-induction depth 1 | `make formal` |
 | Mutants (rows M63 to M94, M91 left out) | each killed or proved equivalent, at most two waived | 30 of 31 killed, M78 waived | `make mutants` |
-| Setup slack, reference build | at least 0 at 3,000 ps, slow corner | +584.7 ps, 90,408 cells, 80 macros | `make synth-acl` |
-| Setup slack, reduced build | at least 0 at 3,000 ps | +658.9 ps, 75,644 cells, 65 macros | `make synth-acl-reduced` |
-| Nets routed, reduced build | all | 89,244 of 89,244 | `make pnr-acl` |
+| Setup slack, reference build | at least 0 at 3,000 ps, slow corner | +508.8 ps, 94,272 cells, 80 macros | `make synth-acl` |
+| Setup slack, reduced build | at least 0 at 3,000 ps | +651.7 ps, 76,309 cells, 65 macros | `make synth-acl-reduced` |
+| Nets routed, reduced build | all | 91,083 of 91,083 | `make pnr-acl` |
 | Router DRC violations | 0 | 0 | `make pnr-acl` |
-| Setup slack after layout, WC / BC | at least 0 at 3,000 ps | +333.8 ps / +446.7 ps | `make pnr-acl` |
-| Hold slack after layout, WC / BC | at least 0 | +30.2 ps / +22.0 ps | `make pnr-acl` |
+| Setup slack after layout, WC / BC | at least 0 at 3,000 ps | +289.0 ps / +361.2 ps | `make pnr-acl` |
+| Hold slack after layout, WC / BC | at least 0 | +2.1 ps / +24.8 ps | `make pnr-acl` |
 | Synthesized and routed netlists equal to the RTL | proved | both proved | `make pnr-acl` |
 | Gate-level tests from X, synthesized and routed netlists | pass, control outputs and the first result after reset known | `smoke` and `four_state` pass on both | `make pnr-acl` |
 
@@ -285,6 +290,12 @@ minutes, so the whole run is now expected to exceed half an hour even on a
 quiet machine.
 
 ## Known issues
+
+In all three blocks the AXI response outputs (BVALID, RVALID and the response
+and read data) are registers that reset clears, so they change as `rst_n`
+falls. A host port that is not reset with the block can see a response cut
+short in that cycle. AXI4-Lite has the master and the slave share one reset,
+and the specifications' Reset sections do not state this case.
 
 ### Policer
 
@@ -391,9 +402,16 @@ quiet machine.
   rule ID) pairs give identical results, so the tie rule cannot be seen at
   the ports and is not tested there.
 - The hold input is never raised in the gate-level runs, so its function at
-  gate level rests on the equivalence proofs. The layout's hold slack at the
-  fast corner is +22.0 ps (`make pnr-acl`), and the die (766 um square) was
-  not made smaller.
+  gate level rests on the equivalence proofs. The layout's hold slack at WC
+  is +2.1 ps (`make pnr-acl`, from a tag input to the intake slot register),
+  and the die (766 um square) was not made smaller.
+- A reset that falls within the setup and hold window of a write's clock
+  edge can still leave the written entry unknown, which no design with a
+  reset write enable can avoid. The specification says so, and firmware
+  that cannot tell whether a command completed writes its entry again.
+  The simulations have no such window, so `reset_write` checks the rule
+  at the cycle level and the bound checkers check that the write port
+  holds.
 - M78 is waived: it reads one completion past the registers' array, which no
   simulation can see (mutant notes).
 - `make ci` aims at about half an hour on 8 cores. With the ACL's coverage and
