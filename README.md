@@ -226,8 +226,8 @@ is synthesized and timed. The detail is in the results notes
 | Command completion | at the edge the specification gives | `STATUS` sampled in every cycle of each command's flight, on every table, reads and writes, with holds at every offset, on all three builds (`status_every_cycle`); completions planted one edge late on copies of the RTL are caught | `make test` |
 | Command entry | within 1,024 unheld cycles | at most 1,022 | `make test` |
 | Capacity of the reference build | reported | 1,000 rules fit in one list (778 of 2,048 rows); of 4,000 and 8,000, the first 2,812 and 4,375 fit (`capacity`) | `make test` |
-| RTL line coverage, small and reduced builds | 90% | 375 of 375 (100%) | `make coverage` |
-| RTL branch coverage, small and reduced builds | 90% | 181 of 181 (100%) | `make coverage` |
+| RTL line coverage, small and reduced builds | 90% | 380 of 380 (100%) | `make coverage` |
+| RTL branch coverage, small and reduced builds | 90% | 189 of 189 (100%) | `make coverage` |
 | Covergroup bins and cover properties | every point | 117 of 117: the 16 cover properties of the checkers and 101 covergroup bins | `make coverage` |
 | Slot order: a lookup reading an entry gets the last write whose slot came before its own, through holds and resets | proved for the root, the levels, the bucket ways, the spill and the result table | proved at the small build for any one entry of each table, k-induction depth 1 | `make formal` |
 | Commands: one in flight, granted in the first idle unheld slot, never carrying a key, executed once at the home stage, `CMD_PENDING` and `CMD_BUSY` at the specified edges, readback before done | proved | proved at the small build, k-induction depth 1 | `make formal` |
