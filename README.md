@@ -281,13 +281,10 @@ rows (`make mutants-equiv`) run outside CI. The tool notes in `tools/` say
 which tool runs each step. After lint and elaboration, `make ci` runs the
 tests, proofs, coverage runs and mutants side by side in one pool of job
 slots, longest builds first. `.ci/run` on a fresh clone with an empty
-HOME, before the ACL's proofs were added, took about 44 minutes on 8 cores
-that other work shared: 390 test runs (117 policer, 166 shaper, 107 ACL), 28
-proof and cover runs, the coverage runs of the three blocks and 92 mutant
-rows. The ACL's 26 proof and cover runs (`make formal-acl`) were then run
-beside other work, and under that load the deepest cover took over 15
-minutes, so the whole run is now expected to exceed half an hour even on a
-quiet machine.
+HOME took 49 minutes on 8 cores: 396 test runs (117 policer, 166 shaper,
+113 ACL), 54 proof and cover runs (26 of them the ACL's), the coverage runs
+of the three blocks (319 runs) and 92 mutant rows (88 killed, 3 proved
+equivalent, 1 waived).
 
 ## Known issues
 
@@ -414,7 +411,7 @@ and the specifications' Reset sections do not state this case.
   holds.
 - M78 is waived: it reads one completion past the registers' array, which no
   simulation can see (mutant notes).
-- `make ci` aims at about half an hour on 8 cores. With the ACL's coverage and
-  proofs it took 44 minutes on a shared machine before the proofs were added,
-  and their deepest covers take several minutes each, so it now runs longer
-  than that aim. No test, seed or proof was removed to shorten it.
+- `make ci` aims at about half an hour on 8 cores and took 49 minutes
+  (`.ci/run` on a fresh clone), because the ACL's deepest proof covers take
+  up to about 18 minutes each. No test, seed or proof was removed to shorten
+  it.
