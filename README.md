@@ -413,5 +413,5 @@ and the specifications' Reset sections do not state this case.
   simulation can see (mutant notes).
 - `make ci` aims at about half an hour on 8 cores and took 49 minutes
   (`.ci/run` on a fresh clone), because the ACL's deepest proof covers take
-  up to about 18 minutes each. No test, seed or proof was removed to shorten
+  15 to 30 minutes each there. No test, seed or proof was removed to shorten
   it.
